@@ -1,0 +1,239 @@
+Grasswren-CNN microarchitecture
+===============================
+
+The engine is nine units around one compute pipeline. gw_seq plans each layer
+and runs three walkers over its loop nest: the fetch walker issues DMA reads in
+the order in which compute needs the data, the compute walker sends output rows
+to gw_act_buf, and the write walker drains finished output slots to memory.
+Everything from gw_act_buf's beat output to gw_post is a fixed-latency pipeline
+with valid bits and no stall.
+
+Block diagram
+-------------
+
+::
+
+   APB4 --> gw_csr --descriptors--> gw_seq --requests, segments--> units
+              ^  <---completions----   |
+              |                        v
+   AXI4 <--> gw_dma --act words--> gw_act_buf --beat--> gw_mult_bank
+               |   --weight words--> gw_wgt --stationary codes--+   |
+               |   --param words--> gw_post                     v   v multiples
+               |                      ^                      gw_pe_array
+               |                      | accumulators             | lane sums
+               +<---- output words ---+<------ gw_acc_buf <-------+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Unit
+     - Role
+     - Storage
+   * - gw_csr
+     - APB registers, descriptor staging and push checks, eight completion
+       slots, record FIFO, interrupts, error log, abort request
+     - flops
+   * - gw_seq
+     - planner, fetch, compute and write walkers, resource counters, hazard
+       checks, completion order, error and abort sequencing
+     - counters
+   * - gw_dma
+     - AXI4 manager, 2D read engine with realignment into store words, 2D
+       write engine with strobed edges
+     - burst FIFOs, realign buffers
+   * - gw_act_buf
+     - line store ring, bank arbitration, line readers, window forming,
+       padding, stride 2 decimation, beat issue
+     - 128 KiB, 8 banks of two 256 × 256 macros
+   * - gw_wgt
+     - weight ring, code validator, two stationary code sets
+     - 32 KiB ring, 2 × 576 × 16 flops
+   * - gw_mult_bank
+     - 144 generators of d = x - zx, 3d, 5d, 7d
+     - flops
+   * - gw_pe_array
+     - 16 lanes of 36 terms, term select, shift and sign, three-stage adder
+       tree
+     - pipeline flops
+   * - gw_acc_buf
+     - per-pixel read-modify-write of 16 accumulators, bypass
+     - 1,024 pixels × 16 × 32 bits, pixel-pair words
+   * - gw_post
+     - parameter slots, bias, requant, rounding, zero point, clamp,
+       saturation count, pooling, transposer, output buffer
+     - 8 parameter groups, 32 KiB output ring
+
+Units connect through SystemVerilog interfaces with modports, defined beside
+the package. All RAMs are instances of ``gw_ram_sp``, a one-port RAM wrapper
+whose read data is valid in the cycle after the read and undefined at other
+times. In synthesis with ``GW_ASAP7_MACROS`` defined it maps arrays larger than
+4,096 bits onto ``fakeram7_256x256`` macros.
+
+Local stores
+------------
+
+Every local store is addressed in 32-byte words. The activation store, the
+weight store and the output buffer are rings, and gw_seq owns the allocation of
+all three. A unit writes or reads a ring only where gw_seq has told it to, so
+none of them tracks free space itself.
+
+Activation lines
+~~~~~~~~~~~~~~~~
+
+A line is one input row of one channel. It occupies ``LW = ceil(W / 32)``
+consecutive words with byte x of the row at byte x mod 32 of word x / 32. The
+bytes after the row's end in its last word are undefined. A tile is a block of
+lines placed channel-major, so line (c, r) of a tile with base T and R rows per
+channel is at word ``T + (c * R + r) * LW`` modulo the store size. A tile
+never exceeds half of the store.
+
+Weight blocks
+~~~~~~~~~~~~~
+
+A weight block occupies 36 words (3×3 and 1×1) or 9 words (depthwise) of the
+weight ring, in blob order. Code i of a block is bits ``16*(i mod 16)`` up of
+word ``i / 16``.
+
+Parameter groups
+~~~~~~~~~~~~~~~~
+
+gw_post holds eight parameter group slots of eight words each. Slot p is at
+fill addresses ``8p`` to ``8p + 7``. Record 2w is bits 127:0 of word w and
+record 2w + 1 is bits 255:128.
+
+Output slots
+~~~~~~~~~~~~
+
+An output slot holds up to 16 channels of a few whole output rows of one
+group. Each output row of each channel starts at a word, so row (c, r) of a
+slot with base B, S rows and ``OW = ceil(Wo / 32)`` words per row is at word
+``B + (c * S + r) * OW`` modulo the buffer size. Here Wo is the written
+width, after pooling.
+
+Interfaces between units
+------------------------
+
+Descriptors and records (``gw_desc_if``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+gw_csr hands accepted descriptors to gw_seq in push order with a valid and
+ready handshake. ``desc.layer`` is the completion slot, which is the push count
+modulo 8, so consecutive descriptors have consecutive layer numbers. The output
+shape fields are filled in by gw_csr during the push checks. gw_seq returns
+exactly one ``done`` pulse per descriptor, in push order, with the record.
+``abort`` is a one-cycle pulse from a ``CTRL.ABORT`` write while a layer is
+pending. ``draining`` is high from the first error until the last record of the
+drain has been sent. ``idle`` is high when gw_seq holds no layer. While
+draining, gw_seq also takes the descriptors still queued in gw_csr and returns
+CANCELLED records for them. ``cycle`` is the ``CYCLE`` register.
+
+Read requests (``gw_rd_req_if``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read request moves ``rows`` rows of ``row_bytes`` bytes, row i starting at
+``base + i * pitch``, into the client's store. Row i lands at word
+``dest + i * ceil(row_bytes / 32)``, byte 0 of the row at byte 0 of that word,
+and addresses wrap at the store size. When ``pitch`` equals ``row_bytes`` the
+rows are one linear range and bursts run across row ends. gw_seq issues a
+request only for store space that is free. Weight requests are one block each
+and parameter requests one group (256 bytes) each.
+
+Fill (``gw_fill_if``)
+~~~~~~~~~~~~~~~~~~~~~
+
+gw_dma delivers each client's words in request order with a valid and ready
+handshake. ``line_end`` marks the last word of a row and ``req_end`` the last
+word of a request. ``layer`` is the request's layer, and ``err`` is set when
+any beat of the word came back with SLVERR or DECERR. Words of a squashed
+layer may be dropped. gw_seq watches all three fills and counts lines, blocks
+and groups as they arrive.
+
+Write requests (``gw_wr_req_if``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write request moves ``rows`` rows of ``row_bytes`` bytes from the output
+buffer, row i read from word ``src + i * ceil(row_bytes / 32)``, to
+``base + i * pitch``. gw_dma strobes exactly the bytes of the rows. Every
+accepted request gives exactly one ``src_done`` pulse when all its words have
+been read from the buffer and one ``done`` pulse when all its write responses
+have arrived, each in request order. ``done_err`` goes with ``done`` when a
+response was an error. Requests of a squashed layer still give both pulses.
+
+DMA control (``gw_dma_ctl_if``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``squash`` has one bit per layer. For a squashed layer gw_dma issues no new
+burst, drops its queued requests, discards its read data and sends the
+remaining beats of its issued write bursts with all strobes off.
+``rd_idle`` and ``wr_idle`` are high when nothing is queued, in progress or
+outstanding on that side. ``err_valid`` pulses once for every burst that gets
+SLVERR or DECERR, with the burst's layer, response and address.
+
+Segments (``gw_seg_if``)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A segment is one output row of one chunk. gw_act_buf emits ``out_width`` beats
+for it, one per output column ox from 0, in order and after the beats of
+earlier segments. For 3×3 and depthwise segments, group i and tap t of the beat
+carry the byte at column ``(stride2 ? 2*ox : ox) - pad_left + t mod 3`` of the
+line at ``row_addr[t / 3] + i * chan_stride``. For 1×1 segments, group s and tap
+t carry channel j = 9s + t, from column ``stride2 ? 2*ox : ox`` of the line at
+``row_addr[0] + j * chan_stride``. A byte is padding when its row is flagged in
+``row_pad``, its column is negative or at least ``in_width``, or its channel
+index is at least ``chan_count``. Groups that the mode does not use are
+padding.
+
+The beat tag is ``seg.tag`` with ``pixel`` increased by ox and ``out_col`` set to
+ox. ``chunk_first`` is kept on the first beat only. ``pslot_end`` and
+``slot_end`` are kept on the last beat only, and ``row_end`` is set on the last
+beat. ``done`` pulses once the segment's last beat has issued and its lines are
+no longer read. gw_seq sends a segment only when its lines have arrived, its
+weight block is in a stationary set, its parameter group is loaded, and, on the
+last pass, its output slot space is reserved. ``flush`` empties gw_act_buf's
+queues after a drain.
+
+Beat pipeline (``gw_beat_if``, ``gw_mult_if``, ``gw_lane_if``, ``gw_acc_if``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of these carries at most one beat per cycle with its tag, and every unit
+on the path has a fixed latency and no stall. gw_mult_bank forms, for generator
+g = 9i + t, d = x - zx (zero when padded) and 3d, 5d, 7d. In gw_pe_array, lane
+l term j (slot s = j / 9, tap t = j mod 9) takes generator 9s + t, or in
+depthwise mode generator 9l + t for slot 0. Its code is
+``wset.code[tag.wset][l][j]``, sampled in the cycle in which the beat is valid
+on ``gw_mult_if``. gw_acc_buf stores the first pass without reading, adds the
+stored value on later passes, and sends the last pass to gw_post without
+storing. A beat that is both first and last passes straight through.
+
+Weights (``gw_wset_if``, ``gw_wgt_ctl_if``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+gw_wgt checks every code as it is written into the ring. It copies blocks in
+fill order into the stationary sets, block j into set j mod 2, counting from
+reset or flush. A depthwise block fills slot 0 of every lane and zeroes slots 1
+to 3. Block j is copied once it is complete in the ring and, for j >= 2, once
+the first beat of block j - 1 has been seen on ``gw_mult_if`` (tag
+``chunk_first``). ``block_loaded`` then pulses, with ``block_bad`` when any code
+of the block was illegal. gw_seq frees the block's ring words on that pulse,
+issues no beat of a bad block, and tags the beats of block j with
+``wset = j mod 2``.
+
+Post-processing (``gw_post_ctl_if``, ``gw_obuf_rd_if``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+gw_post pulses ``pslot_loaded`` when a group's last word has arrived, with one
+``pslot_bad`` bit per malformed record. gw_seq decides which records count. A
+beat uses the slot named by ``tag.pslot``. ``pslot_released`` and ``slot_done``
+pulse once the beat tagged ``pslot_end`` or ``slot_end`` has its outputs in the
+buffer. ``sat_valid`` carries the saturated outputs of one beat among its
+``out_chans`` channels. With pooling, gw_seq computes only the even part of the
+map, and gw_post writes the maximum of each 2×2 block at column ``out_col / 2``
+of the row at ``tag.out_addr`` when ``pool_row_odd`` is set. Without pooling
+output ox of channel l goes to byte ox mod 32 of word
+``out_addr + l * out_chan_stride + ox / 32``. The output buffer port gives
+gw_post's own writes priority. Reads from gw_dma return in order with any
+latency and are never back-pressured.

@@ -1,0 +1,652 @@
+Grasswren-CNN interface specification
+=====================================
+
+Grasswren-CNN computes one INT8 convolution layer per descriptor. Software
+stages a descriptor in the register block over APB and pushes it into an
+eight-entry queue. The engine reads the layer's input tensor, weights and
+per-channel parameters from memory through its AXI4 manager port, computes the
+layer, writes the INT8 output tensor back, and posts a completion record.
+Layers complete in push order.
+
+This document specifies everything that is visible at the ports and in the
+registers. It is the reference for the transaction-level model and the tests.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. The reference implementation clock is
+480 MHz, which also clocks the APB and AXI ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Clock for the whole block.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address. Bits 1:0 are ignored.
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control.
+   * - ``pwdata``, ``pstrb``
+     - in
+     - 32, 4
+     - APB4 write data and byte strobes.
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 read data, ready and error.
+   * - ``m_axi_aw*``
+     - out/in
+     - \
+     - AXI4 write address channel: ``awid`` (4), ``awaddr`` (32), ``awlen``
+       (8), ``awsize`` (3), ``awburst`` (2), ``awlock``, ``awcache`` (4),
+       ``awprot`` (3), ``awqos`` (4), ``awvalid``, ``awready``.
+   * - ``m_axi_w*``
+     - out/in
+     - \
+     - AXI4 write data: ``wdata`` (128), ``wstrb`` (16), ``wlast``,
+       ``wvalid``, ``wready``.
+   * - ``m_axi_b*``
+     - in/out
+     - \
+     - AXI4 write response: ``bid`` (4), ``bresp`` (2), ``bvalid``,
+       ``bready``.
+   * - ``m_axi_ar*``
+     - out/in
+     - \
+     - AXI4 read address channel, with the same fields as the write address
+       channel.
+   * - ``m_axi_r*``
+     - in/out
+     - \
+     - AXI4 read data: ``rid`` (4), ``rdata`` (128), ``rresp`` (2),
+       ``rlast``, ``rvalid``, ``rready``.
+   * - ``irq_done``
+     - out
+     - 1
+     - Level interrupt, ``IRQ_STATUS.DONE`` and ``IRQ_ENABLE.DONE``.
+   * - ``irq_error``
+     - out
+     - 1
+     - Level interrupt, ``IRQ_STATUS.ERROR`` and ``IRQ_ENABLE.ERROR``.
+
+Reset
+-----
+
+``rst_n`` is sampled on the rising edge of ``clk``. While it is low the block
+accepts no transfer on any port: ``pready``, ``m_axi_rready`` and
+``m_axi_bready`` are low, and ``m_axi_awvalid``, ``m_axi_wvalid`` and
+``m_axi_arvalid`` are low. There is one reset for the whole block, so a reset
+of one part alone does not exist.
+
+A reset drops every transaction in flight. The AXI interconnect and the APB
+bridge must be reset together with the block. Software that resets the block
+alone must first abort and wait for ``STATUS.BUSY`` to clear.
+
+After reset the queue is empty, no record is held, every register reads as its
+reset value, and the block is idle. An APB access in the first cycle after
+``rst_n`` rises is served normally.
+
+Data formats
+------------
+
+Tensors
+~~~~~~~
+
+Activations are signed INT8. Element (c, y, x) of a tensor lies at byte address
+
+    base + c * CP + y * RP + x
+
+where CP and RP are the descriptor's channel and row pitch for that tensor. Any
+base and any pitch is legal, so rows can start at any byte. Planar (CHW) and
+row-interleaved layouts are both expressed this way. Address arithmetic is
+32-bit unsigned and a tensor may not wrap past the top of the address space
+(see the push checks).
+
+A tensor is dense when RP equals its row length and CP equals RP times its row
+count. Dense and non-dense tensors are handled alike, only faster when dense.
+
+Software must give an output layout in which distinct elements have distinct
+addresses. The block does not check this.
+
+Output shape
+~~~~~~~~~~~~
+
+With kernel size K (3 for 3×3 and depthwise 3×3, 1 for 1×1), stride s (1 or
+2) and padding pt, pb, pl, pr (0 or 1 each), the convolution output has
+
+    Hc = floor((H + pt + pb - K) / s) + 1
+    Wc = floor((W + pl + pr - K) / s) + 1
+
+rows and columns. Output element (oy, ox) reads input rows s*oy - pt + ky and
+columns s*ox - pl + kx for ky, kx in 0..K-1. A position outside the input map
+is padding and contributes x = zx, which is x - zx = 0.
+
+With pooling enabled the written tensor has Ho = floor(Hc / 2) rows and
+Wo = floor(Wc / 2) columns, and element (py, px) is the maximum of the four
+clamped outputs (2py + i, 2px + j), i, j in 0..1. An odd last row or column
+of the convolution output is dropped. Without pooling Ho = Hc and Wo = Wc.
+
+Output channels
+~~~~~~~~~~~~~~~
+
+For 3×3 and 1×1 layers, the number of output channels Co is a multiple of 16
+and each group of 16 is one output-channel group. For depthwise layers, Co
+equals the number of input channels C and output channel c is computed from
+input channel c alone. The last depthwise group can be partial, and only its
+valid channels are written.
+
+Weight code
+~~~~~~~~~~~
+
+A weight is a 16-bit little-endian code of two terms. Term 1 is bits 7:0 and
+term 2 is bits 15:8. Each term has this layout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Legal values
+   * - 7
+     - sign (1 is negative)
+     - 0, 1
+   * - 6
+     - reserved
+     - 0
+   * - 5:3
+     - magnitude m
+     - 0, 1, 3, 5, 7
+   * - 2:0
+     - exponent e
+     - 0 to 4
+
+The weight is w = s1·m1·2^e1 + s2·m2·2^e2 with s = -1 when the sign bit is set,
+so |w| <= 224. A term with m = 0 is zero whatever its sign. Any other magnitude
+or exponent value, or a set reserved bit, makes the code illegal.
+
+Weight blob
+~~~~~~~~~~~
+
+The weights of a layer are one contiguous blob at ``WGT_BASE``, read linearly.
+It is a sequence of blocks ordered by output-channel group g and then by
+input-channel chunk k:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kernel
+     - Chunk
+     - Chunks per group
+     - Block bytes
+     - Code index in block
+   * - 3×3
+     - 4 input channels
+     - ceil(C / 4)
+     - 1152
+     - ((lane * 4 + slot) * 9 + tap)
+   * - 1×1
+     - 36 input channels
+     - ceil(C / 36)
+     - 1152
+     - ((lane * 4 + slot) * 9 + tap)
+   * - depthwise 3×3
+     - one group of 16 channels
+     - 1
+     - 288
+     - (lane * 9 + tap)
+
+Block (g, k) starts at ``WGT_BASE + (g * chunks + k) * block_bytes`` and code
+index i lies at byte offset 2i in the block. Lane l is output channel
+16g + l. In a 3×3 block, slot s is input channel 4k + s and tap t is kernel
+position (ky, kx) = (t / 3, t mod 3). In a 1×1 block, slot s and tap t form
+input channel 36k + 9s + t. In a depthwise block, lane l is channel 16g + l and
+tap t is (ky, kx) as for 3×3. Positions for input channels at or beyond C, and
+depthwise lanes at or beyond C, must hold zero codes, which are legal. Every
+code in every block is checked.
+
+Parameter record
+~~~~~~~~~~~~~~~~
+
+Each output channel has a 16-byte record. The table at ``PARAM_BASE`` holds one
+record per channel of every group, 16 records per group, with the record of
+output channel c at ``PARAM_BASE + 16c``. A partial depthwise group still has
+16 records, and the records of its channels at or beyond C are read but not
+used or checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Bits
+     - Field
+   * - 0 to 2
+     - 23:0
+     - bias, signed 24-bit
+   * - 3
+     - 4:0
+     - right shift r, 0 to 31
+   * - 3
+     - 7:5
+     - reserved, 0
+   * - 4 + t, t = 0..3
+     - 7
+     - scale term t enable
+   * - 4 + t
+     - 6
+     - scale term t sign (1 is negative)
+   * - 4 + t
+     - 5
+     - reserved, 0
+   * - 4 + t
+     - 4:0
+     - scale term t exponent, 0 to 23
+   * - 8
+     - 7:0
+     - output zero point zy, signed
+   * - 9
+     - 7:0
+     - clamp lower bound lo, signed
+   * - 10
+     - 7:0
+     - clamp upper bound hi, signed
+   * - 11 to 15
+     - \
+     - reserved, 0
+
+A record is malformed when a reserved bit is set, an enabled or disabled term
+has an exponent above 23, or lo > hi. Every used record is checked.
+
+Arithmetic
+~~~~~~~~~~
+
+For output channel c at output position (oy, ox), with x the input activation
+and w the weight of each term,
+
+    acc = bias + sum over all terms of (x - zx) * w
+
+is exact. The largest magnitude is 255 · 224 per term over 9 · 1024 terms
+plus the bias, below 2^30, so acc fits 32 bits. For 3×3 layers the sum runs
+over all C input channels and the nine taps, for 1×1 over all C input
+channels, and for depthwise over the nine taps of channel c.
+
+The scale is S = sum over enabled terms of (-1)^sign · 2^exponent, and
+p = acc · S is exact in 56 bits. With r the right shift,
+
+    v = round_half_away(p / 2^r) + zy
+    y = min(max(v, lo), hi)
+
+where round_half_away(p / 2^r) is p for r = 0 and otherwise
+sign(p) · floor((|p| + 2^(r-1)) / 2^r). An output is saturated when v lies
+outside [-128, 127]. Clamping to lo and hi alone does not make an output
+saturated.
+
+The layer's saturation count is the number of saturated outputs among the
+outputs that reach the written tensor: every (c, oy, ox) with c < Co, and with
+pooling only oy < 2·Ho and ox < 2·Wo.
+
+Registers
+---------
+
+The register block is 4 KiB of 32-bit registers. Reads of unlisted addresses
+return zero and writes to them are ignored, without an error. Writes honour
+``pstrb`` on RW registers. Only a push can answer with ``pslverr``. Every
+access completes with ``pready`` high in the cycle after ``penable`` rises,
+except a write to ``PUSH``, which can take up to 64 extra cycles while the
+descriptor is checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Function
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4757_0100.
+   * - 0x004
+     - ``CTRL``
+     - WO
+     - Bit 0 ``ABORT``: writing 1 aborts every layer not yet completed.
+       Reads as zero.
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - Bit 0 ``BUSY``: an accepted layer has no record yet. Bit 1
+       ``DRAINING``: the engine is draining after an error or abort. Bit 2
+       ``FULL``: no completion slot is free. Bits 7:4 ``PENDING``: accepted
+       layers without a record yet. Bits 11:8 ``RECORDS``: records waiting
+       to be read.
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - W1C
+     - Bit 0 ``DONE``: a record was written. Bit 1 ``ERROR``: a push was
+       refused as malformed, or a record with a cause other than OK or
+       CANCELLED was written.
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - Bit 0 enables ``irq_done``, bit 1 enables ``irq_error``.
+   * - 0x014
+     - ``ERR_STATUS``
+     - W1C
+     - Bit 0 ``MALFORMED``, bit 1 ``WEIGHT_CODE``, bit 2 ``PARAM``, bit 3
+       ``SLVERR``, bit 4 ``DECERR``, bit 5 ``ABORT``. While any bit is set,
+       pushes are refused.
+   * - 0x018
+     - ``ERR_LAYER``
+     - RO
+     - Bits 15:0 tag and bits 19:16 cause of the failing layer, written when
+       draining ends. Cleared when ``ERR_STATUS`` becomes zero.
+   * - 0x01C
+     - ``ERR_ADDR``
+     - RO
+     - The AXI address of the failing burst for SLVERR and DECERR, otherwise
+       zero. Cleared with ``ERR_LAYER``.
+   * - 0x020
+     - ``ERR_CHECK``
+     - RO
+     - Code of the check that refused the last refused push (see the push
+       checks). Zero until a push is refused.
+   * - 0x024
+     - ``CYCLE``
+     - RO
+     - Free-running cycle counter, zero at reset, wrapping.
+   * - 0x040
+     - ``D_IN_BASE``
+     - RW
+     - Input tensor base address.
+   * - 0x044
+     - ``D_OUT_BASE``
+     - RW
+     - Output tensor base address.
+   * - 0x048
+     - ``D_WGT_BASE``
+     - RW
+     - Weight blob base address.
+   * - 0x04C
+     - ``D_PARAM_BASE``
+     - RW
+     - Parameter table base address.
+   * - 0x050
+     - ``D_IN_ROW_PITCH``
+     - RW
+     - Input row pitch in bytes.
+   * - 0x054
+     - ``D_IN_CH_PITCH``
+     - RW
+     - Input channel pitch in bytes.
+   * - 0x058
+     - ``D_OUT_ROW_PITCH``
+     - RW
+     - Output row pitch in bytes.
+   * - 0x05C
+     - ``D_OUT_CH_PITCH``
+     - RW
+     - Output channel pitch in bytes.
+   * - 0x060
+     - ``D_SHAPE``
+     - RW
+     - Bits 9:0 input width W, bits 25:16 input height H, 1 to 512 each.
+   * - 0x064
+     - ``D_CHANNELS``
+     - RW
+     - Bits 10:0 input channels C, 1 to 1024. Bits 26:16 output channels Co,
+       1 to 1024.
+   * - 0x068
+     - ``D_MODE``
+     - RW
+     - Bits 1:0 kernel (0 is 3×3, 1 is 1×1, 2 is depthwise 3×3). Bit 4
+       stride 2. Bit 5 pooling. Bits 8, 9, 10, 11 pad top, bottom, left,
+       right. Bits 23:16 input zero point zx, signed.
+   * - 0x06C
+     - ``D_TAG``
+     - RW
+     - Bits 15:0 tag, returned in the completion record.
+   * - 0x070
+     - ``PUSH``
+     - WO
+     - Any write checks the staged descriptor and pushes it into the queue.
+   * - 0x080
+     - ``REC_INFO``
+     - RO
+     - Head record. Bits 15:0 tag, bits 19:16 cause, bit 31 valid.
+   * - 0x084
+     - ``REC_SATURATED``
+     - RO
+     - Saturation count of the head record.
+   * - 0x088
+     - ``REC_ACTIVE``
+     - RO
+     - Active cycles: from the layer leaving the queue to its completion.
+   * - 0x08C
+     - ``REC_BUSY``
+     - RO
+     - Array-busy cycles: cycles in which a beat of this layer entered the
+       array.
+   * - 0x090
+     - ``REC_FIRST_BEAT``
+     - RO
+     - ``CYCLE`` value when the layer's first beat entered the array.
+   * - 0x094
+     - ``REC_LAST_BEAT``
+     - RO
+     - ``CYCLE`` value when the layer's last beat entered the array.
+   * - 0x098
+     - ``REC_POP``
+     - WO
+     - Any write removes the head record. Ignored when no record is held.
+
+The staging registers hold their values after a push, so software rewrites only
+the fields that change. All staging bits not named above are reserved and must
+be zero. Record registers read as zero when no record is held.
+
+Descriptor push
+---------------
+
+A write to ``PUSH`` is refused, with ``pslverr`` high, in these cases, checked
+in this order. ``ERR_CHECK`` takes the code of the refusing check. Only the
+checks marked malformed set ``ERR_STATUS.MALFORMED`` and ``IRQ_STATUS.ERROR``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Check
+     - Malformed
+   * - 1
+     - ``ERR_STATUS`` is not zero, or the engine is draining.
+     - no
+   * - 2
+     - All eight completion slots are taken (accepted layers plus unread
+       records).
+     - no
+   * - 3
+     - A reserved bit of ``D_SHAPE``, ``D_CHANNELS``, ``D_MODE`` or
+       ``D_TAG`` is set, or the kernel field is 3.
+     - yes
+   * - 4
+     - W or H is 0 or above 512, C or Co is 0 or above 1024.
+     - yes
+   * - 5
+     - For 3×3 and 1×1, Co is not a multiple of 16. For depthwise, Co is not C.
+     - yes
+   * - 6
+     - A 1×1 layer has a padding bit set.
+     - yes
+   * - 7
+     - The written output has no rows or no columns (Hc, Wc, Ho or Wo is zero
+       or negative).
+     - yes
+   * - 8
+     - A tensor, the weight blob or the parameter table runs past address
+       0xFFFF_FFFF.
+     - yes
+   * - 9
+     - The output range overlaps the layer's own input, weight or parameter
+       range.
+     - yes
+
+The ranges are closed byte intervals: input from ``IN_BASE`` to
+``IN_BASE + (C-1)·ICP + (H-1)·IRP + W - 1``; output from ``OUT_BASE`` to
+``OUT_BASE + (Co-1)·OCP + (Ho-1)·ORP + Wo - 1``; weights from ``WGT_BASE``
+for the blob's length; parameters from ``PARAM_BASE`` for 256 bytes per
+group. An accepted descriptor takes a completion slot at once, so its record
+can never be lost.
+
+Execution and ordering
+----------------------
+
+Layers start in push order and complete in push order. A layer completes when
+its last beat has left the array and every write it issued is acknowledged.
+Several layers can be in flight: one draining its writes, one computing and one
+fetching.
+
+Layers that touch the same memory meet in these ways, with these outcomes:
+
+* A layer that reads bytes which an earlier layer writes reads the earlier
+  layer's output. When a layer's input is exactly the output of an earlier
+  in-flight layer (same base, pitches and shape), the read of each input row
+  waits only until the producer's writes of that row are acknowledged. Any
+  other overlap waits until the earlier layer completes.
+* A layer that writes bytes which an earlier in-flight layer reads writes them
+  only after that layer has received all its read data.
+* A layer that writes bytes which an earlier in-flight layer writes writes
+  them only after that layer completes, so the later layer's value remains.
+* Reads of the same bytes by several layers are unordered.
+
+Within a layer every output byte is written exactly once, and no byte outside
+the output tensor is changed.
+
+AXI behaviour
+-------------
+
+* Every burst is INCR with size 16 bytes, ID 0, ``AxLOCK`` 0, ``AxCACHE``
+  0b0011, ``AxPROT`` 0 and ``AxQOS`` 0. Addresses are 16-byte aligned.
+* Read bursts are at most 32 beats and at most 16 are outstanding. Write
+  bursts are at most 64 beats and at most 8 are outstanding.
+* No burst crosses a 4 KiB boundary.
+* A read may cover bytes outside a tensor within the 16-byte words that hold
+  tensor bytes. Writes strobe only output bytes.
+* W beats of a burst are sent only after its AW has been accepted, and in AW
+  order.
+* ``rready`` and ``bready`` can be low at times. The block never waits for a
+  W or R channel handshake before completing an AW or AR handshake.
+
+Errors and abort
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Code
+     - Detected
+     - Layer charged
+   * - OK
+     - 0
+     - \
+     - \
+   * - WEIGHT_CODE
+     - 1
+     - when the block with the illegal code arrives
+     - the layer whose blob holds it
+   * - PARAM
+     - 2
+     - when the malformed record arrives
+     - the layer whose table holds it
+   * - SLVERR
+     - 3
+     - on the R or B channel
+     - the layer whose burst got it
+   * - DECERR
+     - 4
+     - on the R or B channel
+     - the layer whose burst got it
+   * - ABORT
+     - 5
+     - ``CTRL.ABORT`` written
+     - the oldest layer not yet completed
+   * - CANCELLED
+     - 6
+     - \
+     - every layer after the failing layer
+
+The failing layer is the oldest layer with an error, even when its error
+arrives after a younger layer's. Layers before it complete normally and their
+output is intact. From the first error on, no new burst is issued for the
+failing layer or any later layer and no new beat of theirs starts. Outstanding
+reads are received and discarded. Write bursts already issued complete with
+their remaining beats strobed off, for the failing and later layers only.
+``STATUS.DRAINING`` is set until no AXI transaction is outstanding. Then the
+records are written in order: the failing layer's with its cause, and one
+for every later accepted layer with cause CANCELLED. ``ERR_STATUS`` gets the
+bit of the failing cause, ``ERR_LAYER`` and ``ERR_ADDR`` are written, and
+``IRQ_STATUS.ERROR`` is set.
+
+An abort with no layer in flight only sets ``ERR_STATUS.ABORT``. Software
+clears ``ERR_STATUS`` to resume pushing. The content of the failing and
+cancelled layers' output tensors is undefined, but no byte outside them is
+changed.
+
+Completion records and interrupts
+---------------------------------
+
+Every accepted descriptor gets exactly one record, in push order. A record
+holds the tag, the cause, the saturation count, the active and busy cycle
+counts and the first and last beat times. For a layer that fails, the counts
+cover what ran. ``IRQ_STATUS.DONE`` is set when any record is written. The
+interrupt outputs are level signals that stay high while the status bit and
+its enable are set.
+
+Performance
+-----------
+
+Array utilization of a layer is ``REC_BUSY / REC_ACTIVE``. The gap between two
+back-to-back layers A and B, pushed before A's first beat, is
+``REC_FIRST_BEAT(B) - REC_LAST_BEAT(A) - 1``.
+
+Utilization and gap are measured under these test conditions: read latency
+drawn uniformly from 50 to 300 cycles per burst, data returned in order,
+write-response latency drawn from the same range, and each R, W, AR and AW
+handshake stalled with probability 0.1 per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Target
+   * - 3×3 stride 1, 56×56, 64 to 64 channels
+     - utilization at least 90%
+   * - depthwise 3×3 stride 1, 56×56, 64 channels
+     - utilization at least 80%
+   * - two back-to-back independent layers
+     - gap at most 64 cycles
+   * - two back-to-back chained layers (the first writes the second's input)
+     - gap at most 64 cycles
+
+The chained-layer target has one exception. When the consumer's first input
+rows come from the producer's last output slot, as when the producer is a
+single band of a single output-channel group, the gap is one write drain plus
+one read latency.

@@ -1,0 +1,1 @@
+gw_acc_buf.sv

@@ -1,0 +1,1 @@
+gw_act_buf.sv

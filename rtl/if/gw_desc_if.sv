@@ -1,0 +1,44 @@
+interface gw_desc_if;
+  import gw_pkg::*;
+
+  // accepted descriptors, in push order
+  logic desc_valid;
+  logic desc_ready;
+  desc_t desc;
+
+  // completion records, in push order
+  logic done_valid;
+  done_t done;
+
+  // abort and engine state
+  logic abort;
+  logic draining;
+  logic idle;
+
+  // free-running cycle count for beat timestamps
+  logic [31:0] cycle;
+
+  modport csr(
+      output desc_valid,
+      input desc_ready,
+      output desc,
+      input done_valid,
+      input done,
+      output abort,
+      input draining,
+      input idle,
+      output cycle
+  );
+
+  modport seq(
+      input desc_valid,
+      output desc_ready,
+      input desc,
+      output done_valid,
+      output done,
+      input abort,
+      output draining,
+      output idle,
+      input cycle
+  );
+endinterface

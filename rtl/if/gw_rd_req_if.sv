@@ -1,0 +1,10 @@
+interface gw_rd_req_if;
+  import gw_pkg::*;
+
+  logic valid;
+  logic ready;
+  rd_req_t req;
+
+  modport seq(output valid, input ready, output req);
+  modport dma(input valid, output ready, input req);
+endinterface

@@ -1,0 +1,1 @@
+gw_ram_sp.sv

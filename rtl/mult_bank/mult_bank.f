@@ -1,0 +1,1 @@
+gw_mult_bank.sv

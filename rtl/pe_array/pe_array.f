@@ -1,0 +1,1 @@
+gw_pe_array.sv

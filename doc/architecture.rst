@@ -65,13 +65,13 @@ Units
    * - gw_post
      - parameter slots, bias, requant, rounding, zero point, clamp,
        saturation count, pooling, transposer, output buffer
-     - 8 parameter groups, 32 KiB output ring
+     - 8 parameter groups, 32 KiB output buffer in 16 banks
 
 Units connect through SystemVerilog interfaces with modports, defined beside
 the package. All RAMs are instances of ``gw_ram_sp``, a one-port RAM wrapper
 whose read data is valid in the cycle after the read and undefined at other
 times. In synthesis with ``GW_ASAP7_MACROS`` defined it maps arrays larger than
-4,096 bits onto ``fakeram7_256x256`` macros.
+4,096 bits onto ``fakeram7_256x256`` or ``fakeram7_64x256`` macros.
 
 Local stores
 ------------
@@ -108,10 +108,12 @@ record 2w + 1 is bits 255:128.
 Output slots
 ~~~~~~~~~~~~
 
-An output slot holds up to 16 channels of a few whole output rows of one
-group. Each output row of each channel starts at a word, so row (c, r) of a
-slot with base B, S rows and ``OW = ceil(Wo / 32)`` words per row is at word
-``B + (c * S + r) * OW`` modulo the buffer size. Here Wo is the written
+The output buffer is one bank per lane, each of ``OBUF_BANK_WORDS`` words, so
+gw_post writes the same word of all 16 channels in one cycle. A buffer word
+address is ``{bank, local}``. An output slot holds a few whole output rows of
+one group. Each output row starts at a word, so row r of a slot with local base
+B and ``OW = ceil(Wo / 32)`` words per row is at local word ``B + r * OW``,
+modulo the bank size, in the bank of each channel. Here Wo is the written
 width, after pooling.
 
 Interfaces between units
@@ -156,8 +158,10 @@ Write requests (``gw_wr_req_if``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A write request moves ``rows`` rows of ``row_bytes`` bytes from the output
-buffer, row i read from word ``src + i * ceil(row_bytes / 32)``, to
-``base + i * pitch``. gw_dma strobes exactly the bytes of the rows. Every
+buffer, row i read from bank ``src[OBUF_AW-1:OBUF_LAW]`` at local word
+``src[OBUF_LAW-1:0] + i * ceil(row_bytes / 32)`` modulo the bank size, to
+``base + i * pitch``. Rows that are merged into one linear range still start
+at their own buffer words. gw_dma strobes exactly the bytes of the rows. Every
 accepted request gives exactly one ``src_done`` pulse when all its words have
 been read from the buffer and one ``done`` pulse when all its write responses
 have arrived, each in request order. ``done_err`` goes with ``done`` when a
@@ -230,10 +234,10 @@ gw_post pulses ``pslot_loaded`` when a group's last word has arrived, with one
 beat uses the slot named by ``tag.pslot``. ``pslot_released`` and ``slot_done``
 pulse once the beat tagged ``pslot_end`` or ``slot_end`` has its outputs in the
 buffer. ``sat_valid`` carries the saturated outputs of one beat among its
-``out_chans`` channels. With pooling, gw_seq computes only the even part of the
-map, and gw_post writes the maximum of each 2×2 block at column ``out_col / 2``
-of the row at ``tag.out_addr`` when ``pool_row_odd`` is set. Without pooling
-output ox of channel l goes to byte ox mod 32 of word
-``out_addr + l * out_chan_stride + ox / 32``. The output buffer port gives
+``out_chans`` channels. Without pooling output ox of channel l goes to byte
+ox mod 32 of local word ``out_addr + ox / 32`` in bank l. With pooling, gw_seq
+computes only the even part of the map, so every column and row has a partner,
+and gw_post writes the maximum of each 2×2 block at column ``out_col / 2`` of
+the row at ``tag.out_addr`` when ``pool_row_odd`` is set. The output buffer port gives
 gw_post's own writes priority. Reads from gw_dma return in order with any
 latency and are never back-pressured.

@@ -11,7 +11,7 @@ module gw_ram_sp #(
 );
 
   localparam int AW = $clog2(DEPTH);
-  localparam int MACRO_DEPTH = 256;
+  localparam int MACRO_DEPTH = (DEPTH % 256 == 0) ? 256 : 64;
   localparam int MACRO_WIDTH = 256;
   localparam int MACRO_AW = $clog2(MACRO_DEPTH);
 
@@ -39,14 +39,25 @@ module gw_ram_sp #(
       end
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        fakeram7_256x256 u_macro (
-            .clk(clk),
-            .ce_in(row_en),
-            .we_in(we),
-            .addr_in(addr[MACRO_AW-1:0]),
-            .wd_in(wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out(row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+        if (MACRO_DEPTH == 256) begin : g_256
+          fakeram7_256x256 u_macro (
+              .clk(clk),
+              .ce_in(row_en),
+              .we_in(we),
+              .addr_in(addr[MACRO_AW-1:0]),
+              .wd_in(wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out(row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_64
+          fakeram7_64x256 u_macro (
+              .clk(clk),
+              .ce_in(row_en),
+              .we_in(we),
+              .addr_in(addr[MACRO_AW-1:0]),
+              .wd_in(wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out(row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
       end
     end
 

@@ -71,6 +71,9 @@ package gw_pkg;
   localparam int OBUF_WORDS = 1024;
 `endif
   localparam int OBUF_AW = $clog2(OBUF_WORDS);
+  localparam int OBUF_BANKS = LANES;
+  localparam int OBUF_BANK_WORDS = OBUF_WORDS / OBUF_BANKS;
+  localparam int OBUF_LAW = $clog2(OBUF_BANK_WORDS);
 
   // accumulator store
 `ifdef GW_ACC_PIXELS
@@ -204,8 +207,7 @@ package gw_pkg;
     logic [PIX_W-1:0] pixel;
     logic [PSLOT_W-1:0] pslot;
     logic pslot_end;
-    logic [OBUF_AW-1:0] out_addr;
-    logic [OBUF_AW-1:0] out_chan_stride;
+    logic [OBUF_LAW-1:0] out_addr;
     logic [MAP_W-1:0] out_col;
     logic [OUT_CH_W-1:0] out_chans;
     logic pool;

@@ -10,5 +10,11 @@ interface gw_obuf_rd_if;
   logic [WORD_W-1:0] rsp_data;
 
   modport dma(output req_valid, input req_ready, output req_addr, input rsp_valid, input rsp_data);
-  modport post(input req_valid, output req_ready, input req_addr, output rsp_valid, output rsp_data);
+  modport post(
+      input req_valid,
+      output req_ready,
+      input req_addr,
+      output rsp_valid,
+      output rsp_data
+  );
 endinterface

@@ -1,1 +1,2 @@
 gw_ram_sp.sv
+gw_fifo.sv

@@ -104,8 +104,8 @@ package gw_pkg;
   localparam int OUT_CH_W = $clog2(LANES) + 1;
 
   typedef enum logic [1:0] {
-    KERNEL_3X3 = 2'd0,
-    KERNEL_1X1 = 2'd1,
+    KERNEL_3X3   = 2'd0,
+    KERNEL_1X1   = 2'd1,
     KERNEL_DW3X3 = 2'd2
   } kernel_e;
 
@@ -120,13 +120,13 @@ package gw_pkg;
   } cause_e;
 
   typedef enum logic [1:0] {
-    CLIENT_ACT = 2'd0,
-    CLIENT_WGT = 2'd1,
+    CLIENT_ACT   = 2'd0,
+    CLIENT_WGT   = 2'd1,
     CLIENT_PARAM = 2'd2
   } client_e;
 
   typedef enum logic [1:0] {
-    RESP_OKAY = 2'b00,
+    RESP_OKAY   = 2'b00,
     RESP_EXOKAY = 2'b01,
     RESP_SLVERR = 2'b10,
     RESP_DECERR = 2'b11
@@ -271,8 +271,8 @@ package gw_pkg;
 
   function automatic logic param_legal(param_t param);
     logic ok;
-    ok = (param.reserved == '0) && (param.shift_reserved == '0)
-        && ($signed(param.clamp_lo) <= $signed(param.clamp_hi));
+    ok = (param.reserved == '0) && (param.shift_reserved == '0) &&
+        ($signed(param.clamp_lo) <= $signed(param.clamp_hi));
     for (int t = 0; t < SCALE_TERMS; t++) begin
       ok &= !param.scale[t].reserved && (param.scale[t].exp <= 5'(SCALE_EXP_MAX));
     end

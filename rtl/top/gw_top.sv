@@ -185,51 +185,51 @@ module gw_top
   );
 
   gw_act_buf u_act_buf (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .fill(fill_act.sink),
-      .seg(seg.act_buf),
-      .beat(beat.source)
+      .fill (fill_act.sink),
+      .seg  (seg.act_buf),
+      .beat (beat.source)
   );
 
   gw_wgt u_wgt (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .fill(fill_wgt.sink),
-      .mult(mult.monitor),
-      .wset(wset.wgt),
-      .ctl(wgt_ctl.wgt)
+      .fill (fill_wgt.sink),
+      .mult (mult.monitor),
+      .wset (wset.wgt),
+      .ctl  (wgt_ctl.wgt)
   );
 
   gw_mult_bank u_mult_bank (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .beat(beat.sink),
-      .mult(mult.source)
+      .beat (beat.sink),
+      .mult (mult.source)
   );
 
   gw_pe_array u_pe_array (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .mult(mult.sink),
-      .wset(wset.pe),
-      .lane(lane.source)
+      .mult (mult.sink),
+      .wset (wset.pe),
+      .lane (lane.source)
   );
 
   gw_acc_buf u_acc_buf (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .lane(lane.sink),
-      .acc(acc.source)
+      .lane (lane.sink),
+      .acc  (acc.source)
   );
 
   gw_post u_post (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .acc(acc.sink),
-      .fill(fill_param.sink),
-      .obuf(obuf_rd.post),
-      .ctl(post_ctl.post)
+      .acc  (acc.sink),
+      .fill (fill_param.sink),
+      .obuf (obuf_rd.post),
+      .ctl  (post_ctl.post)
   );
 
 endmodule

@@ -1,0 +1,1 @@
+gw_fifo_chk.sv

@@ -211,7 +211,10 @@ depthwise mode generator 9l + t for slot 0. Its code is
 ``wset.code[tag.wset][l][j]``, sampled in the cycle in which the beat is valid
 on ``gw_mult_if``. gw_acc_buf stores the first pass without reading, adds the
 stored value on later passes, and sends the last pass to gw_post without
-storing. A beat that is both first and last passes straight through.
+storing. A beat that is both first and last passes straight through. Within
+a band every pass visits the band's pixels 0 to N - 1 in increasing order, N
+from 1 to 1,024, and beats can have gaps between them. gw_acc_buf relies on
+that order to read and write each pixel pair once per pass.
 
 Weights (``gw_wset_if``, ``gw_wgt_ctl_if``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,675 @@
+#!/usr/bin/env python3
+"""Turn a case file into a testbench stimulus file.
+
+Usage: gen.py CASE.json OUTDIR
+
+The case format is described in the README of the case folder. Every random
+choice is drawn from the case seed, so a case always gives the same file.
+"""
+
+import argparse
+import json
+import math
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import gw_model as model  # noqa: E402
+
+REGION_START = 0x1000_0000
+PAGE = 4096
+MEM_LINE_BYTES = 256
+
+DEFAULT_LATENCY = (20, 60)
+
+
+# weight codes
+
+
+def random_terms(rng, shape, magnitudes=(1, 3, 5, 7), exponents=(0, 1, 2, 3, 4)):
+    sign = rng.integers(0, 2, shape)
+    magnitude = rng.choice(magnitudes, shape)
+    exponent = rng.choice(exponents, shape)
+    return (sign << 7) | (magnitude << 3) | exponent
+
+
+def zero_terms(rng, shape):
+    """Terms of magnitude zero with any sign and a legal exponent."""
+    return (rng.integers(0, 2, shape) << 7) | rng.integers(0, 5, shape)
+
+
+def cancelling_codes(rng, shape):
+    """Two terms of equal size and opposite sign, so the weight is zero."""
+    first = random_terms(rng, shape)
+    return first | ((first ^ 0x80) << 8)
+
+
+def random_codes(rng, shape, pattern):
+    if pattern == "random":
+        kind = rng.choice(3, shape, p=[0.15, 0.35, 0.5])
+        low = np.where(kind == 0, zero_terms(rng, shape), random_terms(rng, shape))
+        high = np.where(kind == 2, random_terms(rng, shape), zero_terms(rng, shape))
+        return low | (high << 8)
+    if pattern == "max":
+        sign = rng.integers(0, 2, shape)
+        return np.where(sign == 1, 0xBCBC, 0x3C3C)
+    if pattern == "max_positive":
+        return np.full(shape, 0x3C3C)
+    if pattern == "tie":
+        # every weight a multiple of 16
+        low = random_terms(rng, shape, magnitudes=(0, 1, 3), exponents=(4,))
+        high = random_terms(rng, shape, magnitudes=(0, 1), exponents=(4,))
+        return low | (high << 8)
+    if pattern == "small":
+        low = random_terms(rng, shape, magnitudes=(0, 1), exponents=(0, 1))
+        return low | (zero_terms(rng, shape) << 8)
+    if pattern == "zero":
+        return np.zeros(shape, dtype=np.int64)
+    raise ValueError(f"unknown weight pattern {pattern}")
+
+
+def cancel_codes(rng, desc):
+    """Even output channels sum to zero over channel pairs with equal inputs."""
+    shape = model.weight_shape(desc)
+    if desc.kernel == model.KERNEL_DEPTHWISE:
+        return cancelling_codes(rng, shape)
+    codes = random_codes(rng, shape, "random")
+    channels = desc.in_channels
+    for pair in range(0, channels - 1, 2):
+        codes[0::2, pair + 1] = codes[0::2, pair] ^ 0x8080
+    if channels % 2:
+        codes[0::2, channels - 1] = cancelling_codes(rng, codes[0::2, channels - 1].shape)
+    return codes
+
+
+# scale fitting
+
+
+def fit_terms(target, count=4):
+    """Best sum of up to count signed powers of two (exponents 0..23)."""
+    if count == 0 or abs(target) < 0.5:
+        return [], abs(target)
+    best_terms, best_error = [], abs(target)
+    exponent = math.log2(abs(target))
+    candidates = {
+        min(max(math.floor(exponent), 0), model.MAX_SCALE_EXPONENT),
+        min(max(math.ceil(exponent), 0), model.MAX_SCALE_EXPONENT),
+    }
+    sign = 1 if target < 0 else 0
+    for candidate in candidates:
+        value = (-1 if sign else 1) * (1 << candidate)
+        rest, error = fit_terms(target - value, count - 1)
+        if error < best_error:
+            best_terms, best_error = [(sign, candidate)] + rest, error
+    return best_terms, best_error
+
+
+def fit_scale(multiplier, shift=None, count=4):
+    """Return (terms, shift) with sum(terms) / 2^shift close to multiplier."""
+    if shift is None:
+        limit = 1.5 * (1 << model.MAX_SCALE_EXPONENT)
+        shift = 31
+        while shift > 0 and abs(multiplier) * (1 << shift) > limit:
+            shift -= 1
+    terms, _ = fit_terms(multiplier * (1 << shift), count)
+    return terms, shift
+
+
+# tensors
+
+
+def draw_input(rng, shape, spec, zx):
+    dist = spec.get("dist", "uniform")
+    if dist == "uniform":
+        tensor = rng.integers(-128, 128, shape)
+    elif dist == "narrow":
+        spread = spec.get("spread", 8)
+        tensor = np.clip(zx + rng.integers(-spread, spread + 1, shape), -128, 127)
+    elif dist == "extreme":
+        tensor = rng.choice([-128, 127], shape)
+    elif dist == "max":
+        tensor = np.full(shape, -128 if zx >= 0 else 127)
+    elif dist == "constant":
+        tensor = np.full(shape, spec.get("value", 0))
+    else:
+        raise ValueError(f"unknown input distribution {dist}")
+    if spec.get("pairs"):
+        tensor[1::2] = tensor[0:-1:2][: tensor[1::2].shape[0]]
+    return tensor.astype(np.int8)
+
+
+def layout_pitches(rng, spec, channels, height, width):
+    layout = spec.get("layout", "dense")
+    if layout == "dense":
+        row, chan = width, width * height
+    elif layout == "pitched":
+        row = width + int(rng.integers(1, 40))
+        if row % 16 == 0:
+            row += 1
+        chan = row * height + int(rng.integers(1, 60))
+    elif layout == "interleaved":
+        row, chan = channels * width, width
+    else:
+        raise ValueError(f"unknown layout {layout}")
+    return spec.get("row_pitch", row), spec.get("ch_pitch", chan)
+
+
+def extent(channels, height, width, row_pitch, ch_pitch):
+    return (channels - 1) * ch_pitch + (height - 1) * row_pitch + width
+
+
+class Allocator:
+    def __init__(self, rng):
+        self.rng = rng
+        self.next = REGION_START
+
+    def take(self, size, spec):
+        if "base" in spec:
+            return spec["base"]
+        offset = spec.get("offset", 0)
+        if offset == "random":
+            offset = int(self.rng.integers(1, PAGE))
+            offset += 1 if offset % 16 == 0 else 0
+        base = -(-self.next // PAGE) * PAGE + offset
+        self.next = base + max(size, 1) + PAGE
+        return base
+
+
+# parameter records
+
+
+CLAMP_CHOICES = ("full", "relu", "relu6", "tight")
+
+
+def random_clamp(rng, zy, style):
+    if style == "full":
+        return -128, 127
+    if style == "relu":
+        return zy, 127
+    if style == "relu6":
+        return zy, min(127, zy + int(rng.integers(20, 90)))
+    lo = int(rng.integers(-100, 20))
+    return lo, min(127, lo + int(rng.integers(0, 80)))
+
+
+def make_records(rng, spec, acc):
+    """One record per output channel, fitted to the accumulator spread."""
+    pattern = spec.get("pattern", "random")
+    records = []
+    if pattern == "explicit":
+        listed = spec["records"]
+        for channel in range(acc.shape[0]):
+            entry = dict(listed[channel % len(listed)])
+            entry["terms"] = [tuple(pair) for pair in entry.get("terms", [])]
+            records.append(model.ParamRecord(**entry))
+        return records
+
+    overall = float(np.sqrt(np.mean(acc.astype(np.float64) ** 2))) + 1.0
+    for channel in range(acc.shape[0]):
+        values = acc[channel]
+        if values.size >= 16:
+            spread = max(float(values.std()), overall / 4)
+            center = float(values.mean())
+        else:
+            # too few pixels for a spread of their own
+            spread, center = overall, 0.0
+        target = float(rng.uniform(24, 64)) * spec.get("gain", 1.0)
+        zy = int(rng.integers(-32, 33))
+        bias = int(rng.integers(-int(spread // 2) - 1, int(spread // 2) + 1))
+        bias = int(np.clip(bias - center, -(1 << 23), (1 << 23) - 1))
+        if spec.get("no_saturation"):
+            # keep every output inside the INT8 range
+            zy = int(rng.integers(-16, 17))
+            peak = max(float(np.abs(values + bias).max()), 1.0)
+            target = min(target, 100.0 * spread / peak)
+
+        if pattern == "tie":
+            exponent = int(rng.integers(0, 11))
+            bias = 16 * int(rng.integers(-20, 21))
+            record = model.ParamRecord(
+                bias=bias, shift=exponent + 5, terms=[(0, exponent)], zy=zy
+            )
+        elif pattern == "shift0":
+            sign = int(rng.integers(0, 2))
+            bias = int(rng.integers(-20, 21))
+            record = model.ParamRecord(bias=bias, shift=0, terms=[(sign, 0)], zy=zy)
+        else:
+            shift = spec.get("shift")
+            if shift is None and pattern == "random":
+                # vary the shift below the most precise one
+                _, best = fit_scale(target / spread)
+                shift = int(rng.integers(max(best - 6, 0), best + 1))
+            if pattern == "saturate":
+                target *= 8
+            negative = rng.random() < 0.5 and pattern != "saturate"
+            while True:
+                terms, fitted_shift = fit_scale(target / spread, shift)
+                if negative:
+                    # negative scales are legal
+                    terms = [(1 - sign, exponent) for sign, exponent in terms]
+                record = model.ParamRecord(bias=bias, shift=fitted_shift, terms=terms, zy=zy)
+                if not spec.get("no_saturation"):
+                    break
+                _, saturated = model.requantize(values[None] + bias, [record])
+                if not saturated.any():
+                    break
+                target *= 0.8
+
+        style = spec.get("clamp")
+        if style is None:
+            style = "tight" if pattern == "clamp" else "full"
+            if pattern == "random":
+                style = rng.choice(CLAMP_CHOICES, p=[0.5, 0.25, 0.15, 0.1])
+        record.lo, record.hi = random_clamp(rng, record.zy, style)
+        if style == "tight" and channel == 0:
+            record.hi = record.lo
+        records.append(record)
+    return records
+
+
+def corrupt_record(raw, kind):
+    raw = bytearray(raw)
+    if kind == "shift_reserved":
+        raw[3] |= 0x20
+    elif kind == "term_reserved":
+        raw[4] |= 0x20
+    elif kind == "exponent":
+        raw[4] = 0x80 | 24
+    elif kind == "disabled_exponent":
+        raw[7] = 31
+    elif kind == "bounds":
+        raw[9], raw[10] = 0x10, 0x0F
+    elif kind == "tail":
+        raw[15] = 0x01
+    else:
+        raise ValueError(f"unknown record fault {kind}")
+    return bytes(raw)
+
+
+# layers
+
+
+@dataclass
+class Layer:
+    spec: dict
+    desc: model.Descriptor
+    refused: int = 0
+    tensor: np.ndarray = None
+    notes: list = field(default_factory=list)
+
+
+def span_lines(directive, address, data):
+    for start in range(0, len(data), MEM_LINE_BYTES):
+        chunk = data[start : start + MEM_LINE_BYTES]
+        yield f"{directive} {address + start:x} {chunk.hex()}"
+
+
+def write_input(memory, layer, tensor):
+    desc = layer.desc
+    model.write_tensor(memory, desc.in_base, desc.in_ch_pitch, desc.in_row_pitch, tensor)
+
+
+def count_ties(acc, records):
+    """Number of (positive, negative) exact half-LSB cases."""
+    positive = negative = 0
+    for channel, record in enumerate(records):
+        if record.shift == 0:
+            continue
+        product = acc[channel] * record.scale()
+        tie = (np.abs(product) & ((1 << record.shift) - 1)) == (1 << (record.shift - 1))
+        positive += int((tie & (product > 0)).sum())
+        negative += int((tie & (product < 0)).sum())
+    return positive, negative
+
+
+class Generator:
+    def __init__(self, case):
+        self.case = case
+        self.rng = np.random.default_rng(case["seed"])
+        self.allocator = Allocator(self.rng)
+        self.initial = model.Memory()
+        self.scratch = model.Memory()
+        self.layers = []
+        self.prebuilt = []
+        self.failing_case = (
+            "errors" in case
+            or "abort_at" in case
+            or any(
+                "illegal" in layer.get("weights", {}) or "malformed" in layer.get("params", {})
+                for layer in case["layers"]
+            )
+        )
+
+    def build_layer(self, index, spec):
+        rng = self.rng
+        prebuilt = None
+        if "accuracy" in spec:
+            import accuracy
+
+            prebuilt = accuracy.build(spec["accuracy"])
+            self.prebuilt.append(prebuilt)
+            spec = dict(prebuilt.spec, **spec)
+        if self.failing_case:
+            # a failed layer reports the count of what ran, known only when zero
+            spec["params"] = dict(spec.get("params", {}), no_saturation=True)
+        kernel = model.KERNEL_NAMES[spec.get("kernel", "3x3")]
+        in_spec = dict(spec.get("input", {}))
+        out_spec = dict(spec.get("output", {}))
+
+        source = None
+        if "from" in in_spec:
+            source = self.layers[in_spec["from"]].desc
+            out_height, out_width = source.output_shape()
+            spec.setdefault("W", out_width)
+            spec.setdefault("H", out_height)
+            spec.setdefault("C", source.out_channels)
+            if (spec["W"], spec["H"], spec["C"]) != (
+                out_width,
+                out_height,
+                source.out_channels,
+            ):
+                raise ValueError(f"layer {index} does not match its producer")
+
+        width, height, channels = spec["W"], spec["H"], spec["C"]
+        out_channels = spec.get("Co", channels if kernel == model.KERNEL_DEPTHWISE else 16)
+        pad = spec.get("pad", 0)
+        pad = tuple(pad) if isinstance(pad, list) else (pad,) * 4
+        zx = spec.get("zx", "random")
+        if zx == "random":
+            zx = int(rng.integers(-24, 25))
+
+        desc = model.Descriptor.build(
+            kernel,
+            width,
+            height,
+            channels,
+            out_channels,
+            stride=spec.get("stride", 1),
+            pool=spec.get("pool", False),
+            pad=pad,
+            zx=zx,
+            tag=spec.get("tag", 0x100 + index),
+        )
+        for name, value in spec.get("raw", {}).items():
+            setattr(desc, name, value)
+        layer = Layer(spec=spec, desc=desc)
+
+        # input placement
+        if source is not None:
+            desc.in_base = source.out_base
+            desc.in_row_pitch = source.out_row_pitch
+            desc.in_ch_pitch = source.out_ch_pitch
+        else:
+            desc.in_row_pitch, desc.in_ch_pitch = layout_pitches(
+                rng, in_spec, channels, height, width
+            )
+            size = extent(channels, height, width, desc.in_row_pitch, desc.in_ch_pitch)
+            desc.in_base = self.allocator.take(size, in_spec)
+
+        # output placement
+        out_height, out_width = desc.output_shape()
+        if out_spec.get("same_as_input"):
+            desc.out_base = desc.in_base
+            desc.out_row_pitch = desc.in_row_pitch
+            desc.out_ch_pitch = desc.in_ch_pitch
+        else:
+            rows, cols = max(out_height, 1), max(out_width, 1)
+            desc.out_row_pitch, desc.out_ch_pitch = layout_pitches(
+                rng, out_spec, out_channels, rows, cols
+            )
+            size = extent(out_channels, rows, cols, desc.out_row_pitch, desc.out_ch_pitch)
+            if "over_input_of" in out_spec:
+                desc.out_base = self.layers[out_spec["over_input_of"]].desc.in_base
+            else:
+                desc.out_base = self.allocator.take(size, out_spec)
+
+        wgt_spec = spec.get("weights", {})
+        param_spec = spec.get("params", {})
+        desc.wgt_base = self.allocator.take(desc.weight_bytes(), wgt_spec)
+        desc.param_base = self.allocator.take(desc.param_bytes(), param_spec)
+
+        layer.refused = model.check_push(desc)
+        expected = spec.get("expect_refused", 0)
+        if layer.refused != expected:
+            raise ValueError(
+                f"layer {index}: push check gives {layer.refused}, case expects {expected}"
+            )
+        if layer.refused:
+            return layer
+
+        # input tensor
+        if source is not None:
+            tensor = model.read_tensor(
+                self.scratch,
+                desc.in_base,
+                desc.in_ch_pitch,
+                desc.in_row_pitch,
+                channels,
+                height,
+                width,
+            )
+        elif prebuilt is not None:
+            tensor = prebuilt.tensor
+            write_input(self.initial, layer, tensor)
+            write_input(self.scratch, layer, tensor)
+        else:
+            if wgt_spec.get("pattern") == "cancel":
+                in_spec.setdefault("pairs", True)
+            tensor = draw_input(rng, (channels, height, width), in_spec, zx)
+            write_input(self.initial, layer, tensor)
+            write_input(self.scratch, layer, tensor)
+        layer.tensor = tensor
+
+        # weights
+        pattern = wgt_spec.get("pattern", "random")
+        if prebuilt is not None:
+            codes = prebuilt.codes
+        elif pattern == "cancel":
+            codes = cancel_codes(rng, desc)
+        elif pattern == "explicit":
+            codes = np.array(wgt_spec["codes"], dtype=np.int64).reshape(
+                model.weight_shape(desc)
+            )
+        else:
+            codes = random_codes(rng, model.weight_shape(desc), pattern)
+        blob = bytearray(model.pack_weights(desc, codes))
+        illegal = wgt_spec.get("illegal")
+        if illegal:
+            offset = illegal.get("block", 0) * desc.block_bytes() + 2 * illegal.get("index", 0)
+            blob[offset : offset + 2] = illegal.get("code", 0x0030).to_bytes(2, "little")
+
+        # records
+        zero_bias = [0] * out_channels
+        acc = model.accumulate(desc, tensor, model.codes_value(codes), zero_bias)
+        if prebuilt is not None:
+            records = prebuilt.records
+        else:
+            records = make_records(rng, param_spec, acc)
+        table = bytearray(b"".join(record.pack() for record in records))
+        unused = desc.param_bytes() - len(table)
+        table += rng.integers(0, 256, unused, dtype=np.uint8).tobytes()
+        malformed = param_spec.get("malformed")
+        if malformed:
+            start = malformed.get("channel", 0) * model.RECORD_BYTES
+            end = start + model.RECORD_BYTES
+            table[start:end] = corrupt_record(table[start:end], malformed.get("fault", "bounds"))
+
+        for memory in (self.initial, self.scratch):
+            memory.write(desc.wgt_base, bytes(blob))
+            memory.write(desc.param_base, bytes(table))
+
+        result = model.run_layer(desc, self.scratch)
+        model.write_tensor(
+            self.scratch, desc.out_base, desc.out_ch_pitch, desc.out_row_pitch, result.output
+        )
+        full = acc + np.array([record.bias for record in records])[:, None, None]
+        positive, negative = count_ties(full, records)
+        layer.notes.append(
+            f"layer {index}: {out_channels}x{out_height}x{out_width} out, "
+            f"saturated {result.saturated}, ties +{positive} -{negative}"
+        )
+        if spec.get("require_ties") and not (positive and negative):
+            raise ValueError(f"layer {index}: no rounding ties of both signs")
+        return layer
+
+    # error ranges
+
+    def error_range(self, spec):
+        desc = self.layers[spec["layer"]].desc
+        tensor = spec.get("tensor", "input")
+        at = spec.get("at", "middle")
+        if tensor in ("input", "output"):
+            if tensor == "input":
+                channels, height, width = desc.in_channels, desc.height, desc.width
+                base, row_pitch, ch_pitch = desc.in_base, desc.in_row_pitch, desc.in_ch_pitch
+            else:
+                height, width = desc.output_shape()
+                channels = desc.out_channels
+                base, row_pitch, ch_pitch = desc.out_base, desc.out_row_pitch, desc.out_ch_pitch
+            if at == "first":
+                position = (0, 0, 0)
+            elif at == "last":
+                position = (channels - 1, height - 1, width - 1)
+            elif at == "middle":
+                position = (channels // 2, height // 2, width // 2)
+            elif isinstance(at, int):
+                position = (0, 0, at)
+            else:
+                position = tuple(at)
+            channel, row, column = position
+            low = base + channel * ch_pitch + row * row_pitch + column
+        else:
+            first, last = desc.weight_range() if tensor == "weights" else desc.param_range()
+            low = {"first": first, "last": last, "middle": (first + last) // 2}.get(at, first)
+            if isinstance(at, int):
+                low = first + at
+        return model.ErrorRange(low, low + spec.get("length", 1) - 1, spec["kind"], spec["resp"])
+
+    # timing estimate
+
+    def estimate_cycles(self):
+        cycles = 0
+        for layer in self.layers:
+            desc = layer.desc
+            if layer.refused:
+                continue
+            conv_height, conv_width = desc.conv_shape()
+            pixels = conv_height * conv_width
+            if desc.kernel == model.KERNEL_DEPTHWISE:
+                beats = -(-pixels // 4) * desc.groups()
+            else:
+                beats = pixels * desc.chunks() * desc.groups()
+            words = (desc.input_range()[1] - desc.input_range()[0]) // 16 * desc.groups()
+            words += desc.weight_bytes() // 16 + desc.param_bytes() // 16
+            words += (desc.output_range()[1] - desc.output_range()[0]) // 16
+            cycles += beats + words
+        return 40_000 + 8 * cycles
+
+    # output
+
+    def generate(self):
+        case = self.case
+        for index, spec in enumerate(case["layers"]):
+            self.layers.append(self.build_layer(index, dict(spec)))
+
+        errors = [self.error_range(spec) for spec in case.get("errors", [])]
+        abort_layer = None
+        if "abort_at" in case:
+            abort_layer = case.get("abort_layer", 0)
+
+        engine = model.Engine(self.initial.copy())
+        completions = []
+        for layer in self.layers:
+            code = engine.push(layer.desc)
+            if code == model.CHECK_NO_SLOT:
+                # the testbench pops records and pushes again
+                completions.extend(engine.run(errors))
+                engine.records.clear()
+                code = engine.push(layer.desc)
+            if code != layer.refused:
+                raise ValueError(f"engine refused with {code}, checks gave {layer.refused}")
+            if code:
+                engine.clear_errors()
+        completions.extend(engine.run(errors, abort_layer))
+
+        lines = [f"# {case.get('purpose', '')}"]
+        for layer in self.layers:
+            lines.extend(f"# {note}" for note in layer.notes)
+        rd_latency = case.get("rd_latency", DEFAULT_LATENCY)
+        wr_latency = case.get("wr_latency", rd_latency)
+        lines.append(f"seed {case['seed']}")
+        lines.append(f"rd_latency {rd_latency[0]} {rd_latency[1]}")
+        lines.append(f"wr_latency {wr_latency[0]} {wr_latency[1]}")
+        lines.append(f"stall {case.get('stall', 0)}")
+        lines.append(f"timeout {case.get('timeout', self.estimate_cycles())}")
+        for error in errors:
+            lines.append(f"error {error.lo:x} {error.hi:x} {error.kind} {error.resp}")
+
+        for address, data in self.initial.runs():
+            lines.extend(span_lines("mem", address, data))
+
+        for layer in self.layers:
+            lines.append("desc " + " ".join(f"{word:x}" for word in layer.desc.words()))
+            if layer.refused:
+                lines.append(f"push_expect refused {layer.refused}")
+        if "abort_at" in case:
+            lines.append(f"abort_at {case['abort_at']}")
+
+        written = {}
+        for completion in completions:
+            desc = completion.desc
+            if completion.result is None:
+                for low, high in model.output_spans(desc):
+                    lines.append(f"may_write {low:x} {high:x}")
+                continue
+            for low, high in model.output_spans(desc):
+                if any(model.overlaps((low, high), other) for other in written):
+                    raise ValueError("two layers write the same bytes")
+                written[(low, high)] = engine.memory.read(low, high - low + 1).tobytes()
+        for (low, _), data in sorted(written.items()):
+            lines.extend(span_lines("out", low, data))
+
+        for completion in completions:
+            record = completion.record
+            if len(record.causes) > 1:
+                raise ValueError(f"tag {record.tag:x} has several causes {record.causes}")
+            if not record.exact:
+                raise ValueError(
+                    f"tag {record.tag:x} fails but would saturate, so its count is unknown"
+                )
+            lines.append(f"record {record.tag:x} {record.cause} {record.saturated}")
+
+        for index, layer in enumerate(self.layers):
+            if "util_min" in layer.spec:
+                lines.append(f"util_min {index} {layer.spec['util_min']}")
+        for first, second, limit in case.get("gap_max", []):
+            lines.append(f"gap_max {first} {second} {limit}")
+        return lines, completions
+
+
+def generate(case, outdir):
+    lines, completions = Generator(case).generate()
+    outdir = Path(outdir)
+    outdir.mkdir(parents=True, exist_ok=True)
+    (outdir / "stim.txt").write_text("\n".join(lines) + "\n")
+    return completions
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("case", help="case file (JSON)")
+    parser.add_argument("outdir", help="folder for stim.txt")
+    args = parser.parse_args()
+    case = json.loads(Path(args.case).read_text())
+    completions = generate(case, args.outdir)
+    for completion in completions:
+        record = completion.record
+        print(f"tag {record.tag:04x} cause {record.cause} saturated {record.saturated}")
+
+
+if __name__ == "__main__":
+    main()

@@ -70,7 +70,7 @@ module gw_top
 
   gw_apb_if apb ();
   gw_axi_if axi ();
-  gw_desc_if desc ();
+  gw_desc_if desc_bus ();
   gw_rd_req_if rd_req ();
   gw_wr_req_if wr_req ();
   gw_dma_ctl_if dma_ctl ();
@@ -78,13 +78,13 @@ module gw_top
   gw_fill_if fill_wgt ();
   gw_fill_if fill_param ();
   gw_obuf_rd_if obuf_rd ();
-  gw_seg_if seg ();
+  gw_seg_if seg_bus ();
   gw_beat_if beat ();
-  gw_mult_if mult ();
+  gw_mult_if mult_bus ();
   gw_wset_if wset ();
   gw_wgt_ctl_if wgt_ctl ();
   gw_lane_if lane ();
-  gw_acc_if acc ();
+  gw_acc_if acc_bus ();
   gw_post_ctl_if post_ctl ();
 
   // APB
@@ -150,7 +150,7 @@ module gw_top
       .clk(clk),
       .rst_n(rst_n),
       .apb(apb.completer),
-      .desc(desc.csr),
+      .desc(desc_bus.csr),
       .irq_done(irq_done),
       .irq_error(irq_error)
   );
@@ -158,14 +158,14 @@ module gw_top
   gw_seq u_seq (
       .clk(clk),
       .rst_n(rst_n),
-      .desc(desc.seq),
+      .desc(desc_bus.seq),
       .rd_req(rd_req.seq),
       .wr_req(wr_req.seq),
       .dma_ctl(dma_ctl.seq),
       .fill_act(fill_act.monitor),
       .fill_wgt(fill_wgt.monitor),
       .fill_param(fill_param.monitor),
-      .seg(seg.seq),
+      .seg(seg_bus.seq),
       .beat(beat.monitor),
       .wgt_ctl(wgt_ctl.seq),
       .post_ctl(post_ctl.seq)
@@ -188,7 +188,7 @@ module gw_top
       .clk  (clk),
       .rst_n(rst_n),
       .fill (fill_act.sink),
-      .seg  (seg.act_buf),
+      .seg  (seg_bus.act_buf),
       .beat (beat.source)
   );
 
@@ -196,7 +196,7 @@ module gw_top
       .clk  (clk),
       .rst_n(rst_n),
       .fill (fill_wgt.sink),
-      .mult (mult.monitor),
+      .mult (mult_bus.monitor),
       .wset (wset.wgt),
       .ctl  (wgt_ctl.wgt)
   );
@@ -205,13 +205,13 @@ module gw_top
       .clk  (clk),
       .rst_n(rst_n),
       .beat (beat.sink),
-      .mult (mult.source)
+      .mult (mult_bus.source)
   );
 
   gw_pe_array u_pe_array (
       .clk  (clk),
       .rst_n(rst_n),
-      .mult (mult.sink),
+      .mult (mult_bus.sink),
       .wset (wset.pe),
       .lane (lane.source)
   );
@@ -220,13 +220,13 @@ module gw_top
       .clk  (clk),
       .rst_n(rst_n),
       .lane (lane.sink),
-      .acc  (acc.source)
+      .acc  (acc_bus.source)
   );
 
   gw_post u_post (
       .clk  (clk),
       .rst_n(rst_n),
-      .acc  (acc.sink),
+      .acc  (acc_bus.sink),
       .fill (fill_param.sink),
       .obuf (obuf_rd.post),
       .ctl  (post_ctl.post)

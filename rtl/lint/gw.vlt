@@ -1,0 +1,11 @@
+`verilator_config
+
+// the package holds constants shared by every build, and not every build uses all of them
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/gw_pkg.sv"
+
+// field checks read only the fields they judge, so the other bits of their arguments are unused
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/gw_pkg.sv"
+
+// every burst uses ID 0, so the returned IDs carry nothing to check
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gw_axi_if.sv" -match "*'bid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gw_axi_if.sv" -match "*'rid'*"

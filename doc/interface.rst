@@ -308,10 +308,12 @@ Registers
 
 The register block is 4 KiB of 32-bit registers. Reads of unlisted addresses
 return zero and writes to them are ignored, without an error. Writes honour
-``pstrb`` on RW registers. Only a push can answer with ``pslverr``. Every
-access completes with ``pready`` high in the cycle after ``penable`` rises,
-except a write to ``PUSH``, which can take up to 64 extra cycles while the
-descriptor is checked.
+``pstrb`` on RW registers only. Writes to W1C and WO registers act on the whole
+word. Only a push can answer with ``pslverr``. Every access completes without
+wait states, so ``pready`` is high in the first access-phase cycle, except a
+write to ``PUSH``, which can take up to 64 wait states while the descriptor is
+checked. When the hardware sets a status bit in the cycle in which software
+clears it, the bit stays set.
 
 .. list-table::
    :header-rows: 1

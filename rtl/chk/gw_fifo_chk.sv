@@ -1,5 +1,4 @@
 module gw_fifo_chk #(
-    parameter int WIDTH = 8,
     parameter int DEPTH = 4
 ) (
     input logic clk,
@@ -28,7 +27,6 @@ module gw_fifo_chk #(
 endmodule
 
 bind gw_fifo gw_fifo_chk #(
-    .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_gw_fifo_chk (
     .clk(clk),

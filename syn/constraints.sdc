@@ -1,0 +1,15 @@
+current_design gw_top
+
+set clk_period 2083
+create_clock -name core_clock -period $clk_period [get_ports clk]
+
+# the APB bridge and the AXI fabric run on the same clock, so every port
+# gets a budget of a fifth of the period on the far side
+set io_max [expr {$clk_period * 0.2}]
+set io_min 20
+
+set inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max -clock core_clock $inputs
+set_input_delay -min $io_min -clock core_clock $inputs
+set_output_delay -max $io_max -clock core_clock [all_outputs]
+set_output_delay -min $io_min -clock core_clock [all_outputs]

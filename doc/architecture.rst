@@ -84,6 +84,11 @@ none of them tracks free space itself.
 Activation lines
 ~~~~~~~~~~~~~~~~
 
+The store has eight banks. Word a is in bank
+``(a[2:0] + a[5:3] + 2 * a[8:6] + 3 * a[11:9]) mod 8`` at row ``a[11:3]``.
+The skew keeps the readers of one window column in different banks at stride
+2, where plain low-bit banking cut the beat rate to about 0.6 per cycle.
+
 A line is one input row of one channel. It occupies ``LW = ceil(W / 32)``
 consecutive words with byte x of the row at byte x mod 32 of word x / 32. The
 bytes after the row's end in its last word are undefined. A tile is a block of

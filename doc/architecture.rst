@@ -132,7 +132,7 @@ ready handshake. ``desc.layer`` is the completion slot, which is the push count
 modulo 8, so consecutive descriptors have consecutive layer numbers. The output
 shape fields are filled in by gw_csr during the push checks. gw_seq returns
 exactly one ``done`` pulse per descriptor, in push order, with the record.
-``abort`` is a one-cycle pulse from a ``CTRL.ABORT`` write while a layer is
+``abort_req`` is a one-cycle pulse from a ``CTRL.ABORT`` write while a layer is
 pending. ``draining`` is high from the first error until the last record of the
 drain has been sent. ``idle`` is high when gw_seq holds no layer. While
 draining, gw_seq also takes the descriptors still queued in gw_csr and returns

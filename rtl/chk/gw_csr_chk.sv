@@ -127,7 +127,7 @@ bind gw_csr gw_csr_chk u_gw_csr_chk (
     .desc(desc.desc),
     .done_valid(desc.done_valid),
     .done_layer(desc.done.layer),
-    .abort(desc.abort),
+    .abort(desc.abort_req),
     .push_accept(push_accept),
     .desc_in_ready(desc_in_ready),
     .pending_in_ready(pending_in_ready),

@@ -445,7 +445,7 @@ module gw_csr
     end
   end
 
-  assign desc.abort = abort_q;
+  assign desc.abort_req = abort_q;
 
   // error status and log
   assign failure = desc.done_valid && (desc.done.cause != CAUSE_OK)

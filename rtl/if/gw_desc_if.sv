@@ -11,7 +11,7 @@ interface gw_desc_if;
   done_t done;
 
   // abort and engine state
-  logic abort;
+  logic abort_req;
   logic draining;
   logic idle;
 
@@ -24,7 +24,7 @@ interface gw_desc_if;
       output desc,
       input done_valid,
       input done,
-      output abort,
+      output abort_req,
       input draining,
       input idle,
       output cycle
@@ -36,7 +36,7 @@ interface gw_desc_if;
       input desc,
       output done_valid,
       output done,
-      input abort,
+      input abort_req,
       output draining,
       output idle,
       input cycle

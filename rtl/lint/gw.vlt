@@ -9,3 +9,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/gw_pkg.sv"
 // every burst uses ID 0, so the returned IDs carry nothing to check
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gw_axi_if.sv" -match "*'bid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gw_axi_if.sv" -match "*'rid'*"
+
+// errors are charged by layer alone, and the direction is kept for waveform debug
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gw_dma_ctl_if.sv" -match "*'err_write'*"

@@ -300,7 +300,7 @@ module tb_gw_csr;
     end else begin
       desc.done_valid <= 1'b0;
 
-      if (desc.abort) begin
+      if (desc.abort_req) begin
         abort_pulses++;
         if (!drain && (held.size() != 0 || desc.desc_valid)) begin
           drain = 1'b1;

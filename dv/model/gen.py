@@ -605,7 +605,10 @@ class Generator:
         lines.append(f"rd_latency {rd_latency[0]} {rd_latency[1]}")
         lines.append(f"wr_latency {wr_latency[0]} {wr_latency[1]}")
         lines.append(f"stall {case.get('stall', 0)}")
-        lines.append(f"timeout {case.get('timeout', self.estimate_cycles())}")
+        limit = self.estimate_cycles()
+        if case.get("abort_at") is not None:
+            limit += case["abort_at"]
+        lines.append(f"timeout {case.get('timeout', limit)}")
         for error in errors:
             lines.append(f"error {error.lo:x} {error.hi:x} {error.kind} {error.resp}")
 

@@ -31,7 +31,18 @@ module gw_pe_array_chk
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // $past reaches back a full pipeline, so history counts only once that much has passed since reset
+  logic [LATENCY:0] settled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled <= '0;
+    end else begin
+      settled <= {settled[LATENCY-1:0], 1'b1};
+    end
+  end
+
+  default disable iff (!rst_n || !settled[LATENCY]);
 
   // fixed latency, tag carried with the beat
   assert property (lane_valid == valid_pipe[LATENCY-1]);

@@ -38,7 +38,18 @@ module gw_post_chk
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || flush);
+  // $past reaches back a full pipeline, so history counts only once that much has passed since reset
+  logic [SAT_LATENCY:0] settled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled <= '0;
+    end else begin
+      settled <= {settled[SAT_LATENCY-1:0], 1'b1};
+    end
+  end
+
+  default disable iff (!rst_n || flush || !settled[SAT_LATENCY]);
 
   logic fill_take;
   logic [GROUP_AW-1:0] fill_word;

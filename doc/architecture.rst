@@ -178,9 +178,11 @@ DMA control (``gw_dma_ctl_if``)
 ``squash`` has one bit per layer. For a squashed layer gw_dma issues no new
 burst, drops its queued requests, discards its read data and sends the
 remaining beats of its issued write bursts with all strobes off.
+``squash`` bits stay set until both ``rd_idle`` and ``wr_idle`` are high.
 ``rd_idle`` and ``wr_idle`` are high when nothing is queued, in progress or
 outstanding on that side. ``err_valid`` pulses once for every burst that gets
-SLVERR or DECERR, with the burst's layer, response and address.
+SLVERR or DECERR, with the burst's layer, response and address. For a write
+burst it comes no later than the ``done`` pulse of its request.
 
 Segments (``gw_seg_if``)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -219,7 +221,9 @@ stored value on later passes, and sends the last pass to gw_post without
 storing. A beat that is both first and last passes straight through. Within
 a band every pass visits the band's pixels 0 to N - 1 in increasing order, N
 from 1 to 1,024, and beats can have gaps between them. gw_acc_buf relies on
-that order to read and write each pixel pair once per pass.
+that order to read and write each pixel pair once per pass. Beats that are both
+first and last pass, as in depthwise tiles of more than 1,024 pixels, carry a
+pixel index that wraps and is not used.
 
 Weights (``gw_wset_if``, ``gw_wgt_ctl_if``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

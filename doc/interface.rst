@@ -187,6 +187,7 @@ Weight blob
 ~~~~~~~~~~~
 
 The weights of a layer are one contiguous blob at ``WGT_BASE``, read linearly.
+``WGT_BASE`` and ``PARAM_BASE`` can be any byte address.
 It is a sequence of blocks ordered by output-channel group g and then by
 input-channel chunk k:
 
@@ -617,8 +618,9 @@ Completion records and interrupts
 
 Every accepted descriptor gets exactly one record, in push order. A record
 holds the tag, the cause, the saturation count, the active and busy cycle
-counts and the first and last beat times. For a layer that fails, the counts
-cover what ran. ``IRQ_STATUS.DONE`` is set when any record is written. The
+counts and the first and last beat times. For the failing layer the counts
+cover what ran before the drain, so they depend on timing. A cancelled layer
+that never started reports zero counts. ``IRQ_STATUS.DONE`` is set when any record is written. The
 interrupt outputs are level signals that stay high while the status bit and
 its enable are set.
 

@@ -317,3 +317,20 @@ task automatic test_squash_queued();
   buffer.lat_min = 1;
   buffer.lat_max = 4;
 endtask
+
+// short dense rows on and across 4 KiB boundaries, back to back
+task automatic test_page_rows();
+  start_test("page_rows", 121);
+  rd_drv.gap_percent = 0;
+  add_read(make_read(CLIENT_ACT, 0, 32'h1000_1000, 4, 3, 4, 0));
+  add_read(make_read(CLIENT_ACT, 0, 32'h1000_2FFF, 3, 2, 3, 8));
+  add_read(make_read(CLIENT_ACT, 0, 32'h1000_3FFD, 3, 4, 3, 16));
+  add_read(make_read(CLIENT_ACT, 0, 32'h1000_4FF0, 16, 2, 16, 24));
+  add_read(make_read(CLIENT_ACT, 0, 32'h1000_5FEF, 1, 40, 1, 32));
+  for (int n = 0; n < 8; n++) begin
+    add_read(make_read(client_e'(n % 3), 0, 32'h1001_0000 + n * 4096, 4, 3, 4, 64 + n * 4));
+    add_read(make_read(client_e'(n % 3), 0, 32'h1002_0FFF + n * 4096, 3, 3, 3, 100 + n * 4));
+  end
+  wait_done(50000);
+  end_test();
+endtask

@@ -439,6 +439,7 @@ module tb_dma;
     test_start = 0;
     errors = 0;
 
+    test_page_rows();
     test_idle();
     test_realign();
     test_merge_split();

@@ -618,9 +618,8 @@ Completion records and interrupts
 
 Every accepted descriptor gets exactly one record, in push order. A record
 holds the tag, the cause, the saturation count, the active and busy cycle
-counts and the first and last beat times. For the failing layer the counts
-cover what ran before the drain, so they depend on timing. A cancelled layer
-that never started reports zero counts. ``IRQ_STATUS.DONE`` is set when any record is written. The
+counts and the first and last beat times. For the failing and the cancelled
+layers the counts cover what ran before the drain, so they depend on timing. ``IRQ_STATUS.DONE`` is set when any record is written. The
 interrupt outputs are level signals that stay high while the status bit and
 its enable are set.
 

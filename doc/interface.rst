@@ -101,8 +101,8 @@ A reset drops every transaction in flight. The AXI interconnect and the APB
 bridge must be reset together with the block. Software that resets the block
 alone must first abort and wait for ``STATUS.BUSY`` to clear.
 
-After reset the queue is empty, no record is held, every register reads as its
-reset value, and the block is idle. An APB access in the first cycle after
+After reset the queue is empty, no record is held, every register except
+``ID`` reads as zero, and the block is idle. An APB access in the first cycle after
 ``rst_n`` rises is served normally.
 
 Data formats
@@ -598,8 +598,9 @@ Errors and abort
 
 The failing layer is the oldest layer with an error, even when its error
 arrives after a younger layer's. Layers before it complete normally and their
-output is intact. From the first error on, no new burst is issued for the
-failing layer or any later layer and no new beat of theirs starts. Outstanding
+output is intact. From eight cycles after the first error, or after the
+``CTRL.ABORT`` write, no new burst is issued for the failing layer or any later
+layer and no new beat of theirs starts. Outstanding
 reads are received and discarded. Write bursts already issued complete with
 their remaining beats strobed off, for the failing and later layers only.
 ``STATUS.DRAINING`` is set until no AXI transaction is outstanding. Then the

@@ -108,9 +108,10 @@ than one edge, ``pready``, ``m_axi_rready``, ``m_axi_bready`` and every VALID
 output must be low. The first edge of a reset is not checked, because the
 reset is synchronous.
 
-An APB access other than a push must see ``pready`` within one wait cycle, and
-a push within 65. The driver sets ``paddr`` bits 1:0 and ``pprot`` at random
-and drives noise on the bus while ``psel`` is low.
+An APB access other than a push must complete without wait states, and a push
+within 64 wait states. The driver sets ``paddr`` bits 1:0 and ``pprot`` at
+random, gives writes to W1C and WO registers random strobes, and drives noise
+on the bus while ``psel`` is low.
 
 Memory model
 ------------

@@ -1,0 +1,362 @@
+#!/usr/bin/env python3
+"""Build the top-level testbench and run the test cases against it."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+import zlib
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+CASES = ROOT / "dv" / "tests" / "cases"
+GENERATOR = ROOT / "dv" / "model" / "gen.py"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+DESIGN_LISTS = ["rtl/gw.f", "rtl/chk/chk.f"]
+TESTBENCH_LIST = "dv/tb/tb.f"
+
+# directed tests of the testbench itself, each run on these seeds
+DIRECTED = {
+    "regs": [1, 2],
+    "push_refusals": list(range(1, 10)),
+    "reset_mid": list(range(1, 11)),
+    "abort_write": list(range(1, 11)),
+    "flat": list(range(1, 13)),
+}
+
+
+@dataclass
+class Case:
+    name: str
+    seed: int
+    path: Path = None
+    directed: str = None
+    perf: bool = False
+    stim: Path = None
+
+
+@dataclass
+class Result:
+    case: Case
+    status: str = "FAIL"
+    reason: str = ""
+    seconds: float = 0.0
+    perf: list = field(default_factory=list)
+
+
+def name_seed(name):
+    return zlib.crc32(name.encode()) & 0x7FFF_FFFF
+
+
+def load_cases(include_accuracy):
+    cases = []
+    paths = sorted(CASES.glob("*.json"))
+    if include_accuracy:
+        paths += sorted((CASES / "accuracy").glob("*.json"))
+    for path in paths:
+        name = path.stem if path.parent == CASES else f"{path.parent.name}/{path.stem}"
+        text = path.read_text()
+        try:
+            spec = json.loads(text)
+        except json.JSONDecodeError:
+            spec = {}
+        perf = bool(spec.get("perf")) or name.startswith("perf") or (
+            "util_min" in text or "gap_max" in text
+        )
+        seed = spec.get("seed", name_seed(name)) if isinstance(spec, dict) else name_seed(name)
+        cases.append(Case(name=name, seed=int(seed), path=path, perf=perf))
+    for test, seeds in DIRECTED.items():
+        for seed in seeds:
+            cases.append(Case(name=f"dir_{test}_s{seed}", seed=seed, directed=test))
+    return cases
+
+
+def load_known_failures():
+    known = {}
+    if not KNOWN_FAILURES.exists():
+        return known
+    for line in KNOWN_FAILURES.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 1)
+        known[parts[0]] = parts[1] if len(parts) > 1 else ""
+    return known
+
+
+def selected(case, patterns):
+    if not patterns:
+        return True
+    for pattern in patterns:
+        if any(c in pattern for c in "*?["):
+            if fnmatch.fnmatch(case.name, pattern):
+                return True
+        elif pattern in case.name:
+            return True
+    return False
+
+
+def build(build_dir, coverage, design):
+    build_dir.mkdir(parents=True, exist_ok=True)
+    log = build_dir / "build.log"
+    for tool in ("verilator",):
+        if shutil.which(tool) is None:
+            log.write_text(f"{tool} not found on PATH\n")
+            return False, f"{tool} not found"
+    sources = []
+    if design:
+        for item in design:
+            sources += ["-F", item] if item.endswith(".f") else [item]
+    else:
+        for item in DESIGN_LISTS:
+            sources += ["-F", item]
+    command = [
+        "verilator",
+        "--binary",
+        "-j",
+        "0",
+        "--assert",
+        "--x-assign",
+        "unique",
+        "--x-initial",
+        "unique",
+        "-Wno-fatal",
+        "-Wno-lint",
+        "-Wno-style",
+        "-MAKEFLAGS",
+        "OPT_FAST=-O2",
+        "-MAKEFLAGS",
+        "OPT_SLOW=-O0",
+        *sources,
+        "-F",
+        TESTBENCH_LIST,
+        "--top-module",
+        "tb_top",
+        "-Mdir",
+        str(build_dir / "obj"),
+        "-o",
+        "Vtb",
+    ]
+    if coverage:
+        command[1:1] = ["--coverage-line", "--coverage-user"]
+    start = time.time()
+    with open(log, "w") as out:
+        out.write(" ".join(command) + "\n")
+        out.flush()
+        process = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+    binary = build_dir / "obj" / "Vtb"
+    if process.returncode != 0 or not binary.exists():
+        errors = [line for line in log.read_text().splitlines() if "%Error" in line]
+        return False, errors[0] if errors else f"build failed, see {log}"
+    print(f"built {binary.relative_to(ROOT)} in {time.time() - start:.0f} s")
+    return True, ""
+
+
+def find_stim(outdir):
+    stim = outdir / "stim.txt"
+    if stim.exists():
+        return stim
+    found = sorted(outdir.glob("*.txt"))
+    return found[0] if len(found) == 1 else None
+
+
+def run_case(case, build_dir, timeout, coverage):
+    result = Result(case)
+    start = time.time()
+    outdir = build_dir / "run" / case.name
+    if outdir.exists():
+        shutil.rmtree(outdir)
+    outdir.mkdir(parents=True)
+    arguments = [str(build_dir / "obj" / "Vtb")]
+    if case.directed:
+        arguments += [f"+test={case.directed}", f"+seed={case.seed}"]
+    else:
+        stim = case.stim
+        if stim is None:
+            if not GENERATOR.exists():
+                result.reason = f"generator {GENERATOR.relative_to(ROOT)} missing"
+                return result
+            try:
+                generated = subprocess.run(
+                    [sys.executable, str(GENERATOR), str(case.path), str(outdir)],
+                    cwd=ROOT,
+                    capture_output=True,
+                    text=True,
+                    timeout=timeout,
+                )
+            except subprocess.TimeoutExpired:
+                result.reason = "generator timed out"
+                return result
+            (outdir / "gen.log").write_text(generated.stdout + generated.stderr)
+            if generated.returncode != 0:
+                lines = (generated.stderr or generated.stdout).strip().splitlines()
+                result.reason = "generator failed: " + (lines[-1] if lines else "no output")
+                return result
+            stim = find_stim(outdir)
+            if stim is None:
+                result.reason = "generator wrote no stimulus file"
+                return result
+        arguments.append(f"+stim={stim}")
+    arguments += ["+verilator+rand+reset+2", f"+verilator+seed+{case.seed % 0x7FFF_FFFF + 1}"]
+    if coverage:
+        arguments.append(f"+verilator+coverage+file+{outdir / 'coverage.dat'}")
+    log_path = outdir / "sim.log"
+    try:
+        with open(log_path, "w") as log:
+            process = subprocess.run(
+                arguments, cwd=outdir, stdout=log, stderr=subprocess.STDOUT, timeout=timeout
+            )
+        returncode = process.returncode
+    except subprocess.TimeoutExpired:
+        result.reason = f"simulation exceeded {timeout} s"
+        result.seconds = time.time() - start
+        return result
+    result.seconds = time.time() - start
+    text = log_path.read_text(errors="replace")
+    result.perf = re.findall(r"^PERF (\S+) (\S+)", text, re.MULTILINE)
+    passed = re.search(r"^TEST PASSED", text, re.MULTILINE)
+    failed = re.search(r"^TEST FAILED:? ?(.*)$", text, re.MULTILINE)
+    if passed and not failed and returncode == 0:
+        result.status = "PASS"
+    elif failed:
+        result.reason = failed.group(1).strip()
+    else:
+        stopped = re.search(r"^\[(\d+)\] %Error: (\S+) Assertion failed", text, re.MULTILINE)
+        if stopped:
+            result.reason = f"assertion {stopped.group(2)} failed at time {stopped.group(1)}"
+        else:
+            result.reason = f"no result line, exit code {returncode}"
+    return result
+
+
+def merge_coverage(build_dir, results):
+    files = [str(build_dir / "run" / r.case.name / "coverage.dat") for r in results]
+    files = [f for f in files if Path(f).exists()]
+    if not files:
+        print("no coverage data written")
+        return False
+    merged = build_dir / "coverage.dat"
+    info = build_dir / "coverage.info"
+    command = ["verilator_coverage", "--write", str(merged), "--write-info", str(info), *files]
+    if subprocess.run(command, cwd=ROOT).returncode != 0:
+        print("verilator_coverage failed")
+        return False
+    summary = subprocess.run(
+        ["verilator_coverage", "--report", "summary", str(merged)],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+    )
+    print(summary.stdout.strip())
+    lines = {}
+    branches = {}
+    source = ""
+    for line in info.read_text().splitlines():
+        if line.startswith("SF:"):
+            source = line[3:]
+        elif not source.startswith("rtl/"):
+            continue
+        elif line.startswith("DA:"):
+            number, count = line[3:].split(",")[:2]
+            key = (source, number)
+            lines[key] = lines.get(key, False) or int(count) > 0
+        elif line.startswith("BRDA:"):
+            number, block, branch, count = line[5:].split(",")[:4]
+            key = (source, number, block, branch)
+            branches[key] = branches.get(key, False) or (count not in ("-", "0"))
+    for kind, points in (("lines", lines), ("branches", branches)):
+        if points:
+            hit = sum(points.values())
+            print(f"rtl {kind}: {hit} of {len(points)}, {100.0 * hit / len(points):.1f}%")
+    print(f"merged coverage data in {merged.relative_to(ROOT)}")
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("patterns", nargs="*", help="case names, substrings or globs")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--perf", action="store_true", help="run the performance cases only")
+    parser.add_argument("--accuracy", action="store_true", help="add the accuracy layers")
+    parser.add_argument("--coverage", action="store_true", help="build with coverage into build/tb_cov")
+    parser.add_argument("--no-build", action="store_true", help="reuse the last build")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per case")
+    parser.add_argument("--stim", action="append", default=[], help="run a stimulus file as a case")
+    parser.add_argument("--design", action="append", default=[],
+                        help="file list or source to build instead of the design lists")
+    parser.add_argument("--list", action="store_true", help="list the selected cases and stop")
+    args = parser.parse_args()
+
+    build_dir = ROOT / "build" / ("tb_cov" if args.coverage else "tb")
+    cases = [] if args.stim else load_cases(args.accuracy)
+    for stim in args.stim:
+        path = Path(stim).resolve()
+        cases.append(Case(name=path.stem, seed=name_seed(path.stem), stim=path))
+    cases = [c for c in cases if selected(c, args.patterns)]
+    if args.perf:
+        cases = [c for c in cases if c.perf]
+    if args.list:
+        for case in cases:
+            print(case.name)
+        return 0
+    if not cases:
+        print("no case selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    known = load_known_failures()
+    if args.no_build and (build_dir / "obj" / "Vtb").exists():
+        built, reason = True, ""
+    else:
+        built, reason = build(build_dir, args.coverage, args.design)
+    if built:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            futures = [
+                pool.submit(run_case, case, build_dir, args.timeout, args.coverage)
+                for case in cases
+            ]
+            results = []
+            for future in concurrent.futures.as_completed(futures):
+                result = future.result()
+                results.append(result)
+                print(f"{result.status:5} {result.case.name} ({result.seconds:.0f} s)", flush=True)
+        order = {case.name: index for index, case in enumerate(cases)}
+        results.sort(key=lambda r: order[r.case.name])
+    else:
+        results = [Result(case, reason=f"build failed: {reason}") for case in cases]
+
+    for result in results:
+        listed = any(fnmatch.fnmatch(result.case.name, name) for name in known)
+        if listed and result.status == "FAIL" and built:
+            result.status = "XFAIL"
+        elif listed and result.status == "PASS":
+            result.status = "XPASS"
+
+    width = max(len(r.case.name) for r in results)
+    print()
+    print(f"{'case':{width}}  result  seconds  detail")
+    for result in results:
+        detail = result.reason or " ".join(f"{name}={value}" for name, value in result.perf)
+        print(f"{result.case.name:{width}}  {result.status:6}  {result.seconds:7.0f}  {detail}")
+    passed = sum(r.status in ("PASS", "XPASS") for r in results)
+    failed = sum(r.status == "FAIL" for r in results)
+    xfailed = sum(r.status == "XFAIL" for r in results)
+    xpassed = sum(r.status == "XPASS" for r in results)
+    if args.coverage and built:
+        if not merge_coverage(build_dir, results):
+            failed += 1
+    print()
+    print(f"{xfailed} xfailed, {xpassed} xpassed")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

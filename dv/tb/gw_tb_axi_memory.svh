@@ -1,0 +1,163 @@
+class gw_tb_burst;
+  bit [31:0] address;
+  int beats;
+  int done;
+  bit [1:0] resp;
+  longint ready;
+  bit [127:0] data[$];
+  bit [15:0] strobe[$];
+endclass
+
+class gw_tb_axi_memory;
+  virtual gw_tb_axi_if vif;
+  gw_tb_mem memory;
+  gw_tb_rng rng;
+  gw_tb_plan plan;
+  gw_tb_scoreboard board;
+
+  gw_tb_burst reads[$];
+  gw_tb_burst writes[$];
+  gw_tb_burst responses[$];
+  bit [127:0] early_data[$];
+  bit [15:0] early_strobe[$];
+  bit rvalid;
+  bit bvalid;
+  bit [31:0] error_addresses[$];
+  longint read_beats;
+  longint write_beats;
+
+  function new(virtual gw_tb_axi_if axi, gw_tb_mem mem, gw_tb_rng random, gw_tb_plan test_plan,
+               gw_tb_scoreboard scoreboard);
+    vif = axi;
+    memory = mem;
+    rng = random;
+    plan = test_plan;
+    board = scoreboard;
+  endfunction
+
+  function bit [1:0] response(bit [31:0] address, int beats, bit is_read);
+    longint last = longint'(address) + 16 * beats - 1;
+    foreach (plan.error_ranges[i]) begin
+      gw_tb_error_range_t range = plan.error_ranges[i];
+      if (is_read ? !range.on_read : !range.on_write) continue;
+      if (longint'(range.low) <= last && longint'(range.high) >= longint'(address)) begin
+        error_addresses.push_back(address);
+        return range.resp;
+      end
+    end
+    return 2'b00;
+  endfunction
+
+  function bit idle();
+    return reads.size() == 0 && writes.size() == 0 && responses.size() == 0 &&
+        early_data.size() == 0;
+  endfunction
+
+  // the interconnect is reset with the block and drops every transaction
+  function void reset();
+    reads.delete();
+    writes.delete();
+    responses.delete();
+    early_data.delete();
+    early_strobe.delete();
+    rvalid = 0;
+    bvalid = 0;
+    vif.arready <= 1'b0;
+    vif.awready <= 1'b0;
+    vif.wready <= 1'b0;
+    vif.rvalid <= 1'b0;
+    vif.bvalid <= 1'b0;
+  endfunction
+
+  function void accept_write_beat(bit [127:0] data, bit [15:0] strobe);
+    gw_tb_burst burst = writes[0];
+    bit [31:0] address = burst.address + 32'(16 * burst.done);
+    board.write_beat(address, data, strobe);
+    burst.data.push_back(data);
+    burst.strobe.push_back(strobe);
+    burst.done++;
+    write_beats++;
+    if (burst.done == burst.beats) begin
+      void'(writes.pop_front());
+      responses.push_back(burst);
+    end
+  endfunction
+
+  function void step(longint cycle);
+    if (!vif.rst_n) begin
+      reset();
+      return;
+    end
+
+    // read address
+    if (vif.arvalid && vif.arready) begin
+      gw_tb_burst burst = new();
+      burst.address = vif.araddr;
+      burst.beats = int'(vif.arlen) + 1;
+      burst.resp = response(burst.address, burst.beats, 1);
+      burst.ready = cycle + longint'(rng.range(plan.rd_latency_min, plan.rd_latency_max));
+      reads.push_back(burst);
+    end
+
+    // write address, then any data that came ahead of it
+    if (vif.awvalid && vif.awready) begin
+      gw_tb_burst burst = new();
+      burst.address = vif.awaddr;
+      burst.beats = int'(vif.awlen) + 1;
+      burst.resp = response(burst.address, burst.beats, 0);
+      writes.push_back(burst);
+    end
+    if (vif.wvalid && vif.wready) begin
+      early_data.push_back(vif.wdata);
+      early_strobe.push_back(vif.wstrb);
+    end
+    while (early_data.size() > 0 && writes.size() > 0)
+      accept_write_beat(early_data.pop_front(), early_strobe.pop_front());
+    foreach (responses[i])
+      if (responses[i].ready == 0)
+        responses[i].ready = cycle + longint'(rng.range(plan.wr_latency_min, plan.wr_latency_max));
+
+    // read data, in order, sampled from memory as each beat is sent
+    if (rvalid && vif.rready) begin
+      reads[0].done++;
+      read_beats++;
+      if (reads[0].done == reads[0].beats) void'(reads.pop_front());
+      rvalid = 0;
+    end
+    if (!rvalid && reads.size() > 0 && reads[0].ready <= cycle && !rng.percent(plan.stall)) begin
+      gw_tb_burst burst = reads[0];
+      rvalid = 1;
+      vif.rdata <= memory.read_word(burst.address + 32'(16 * burst.done));
+      vif.rresp <= burst.resp;
+      vif.rlast <= burst.done == burst.beats - 1;
+    end else if (!rvalid) begin
+      vif.rdata <= {rng.next(), rng.next(), rng.next(), rng.next()};
+      vif.rresp <= 2'(rng.next());
+      vif.rlast <= rng.coin();
+    end
+    vif.rvalid <= rvalid;
+    vif.rid <= 4'h0;
+
+    // write response, which makes the burst's data visible
+    if (bvalid && vif.bready) begin
+      gw_tb_burst burst = responses.pop_front();
+      if (burst.resp == 2'b00)
+        foreach (burst.data[i])
+          memory.write_word(burst.address + 32'(16 * i), burst.data[i], burst.strobe[i]);
+      bvalid = 0;
+    end
+    if (!bvalid && responses.size() > 0 && responses[0].ready <= cycle) begin
+      bvalid = 1;
+      vif.bresp <= responses[0].resp;
+    end else if (!bvalid) begin
+      vif.bresp <= 2'(rng.next());
+    end
+    vif.bvalid <= bvalid;
+    vif.bid <= 4'h0;
+
+    // address and data readies
+    vif.arready <= !rng.percent(plan.stall);
+    vif.awready <= !rng.percent(plan.stall);
+    vif.wready <= !rng.percent(plan.stall);
+  endfunction
+endclass

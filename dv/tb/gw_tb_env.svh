@@ -1,0 +1,500 @@
+class gw_tb_env;
+  localparam bit [11:0] RegId = 12'h000;
+  localparam bit [11:0] RegCtrl = 12'h004;
+  localparam bit [11:0] RegStatus = 12'h008;
+  localparam bit [11:0] RegIrqStatus = 12'h00c;
+  localparam bit [11:0] RegIrqEnable = 12'h010;
+  localparam bit [11:0] RegErrStatus = 12'h014;
+  localparam bit [11:0] RegErrLayer = 12'h018;
+  localparam bit [11:0] RegErrAddr = 12'h01c;
+  localparam bit [11:0] RegErrCheck = 12'h020;
+  localparam bit [11:0] RegCycle = 12'h024;
+  localparam bit [11:0] RegStaging = 12'h040;
+  localparam bit [11:0] RegPush = 12'h070;
+  localparam bit [11:0] RegRecInfo = 12'h080;
+  localparam bit [11:0] RegRecSaturated = 12'h084;
+  localparam bit [11:0] RegRecActive = 12'h088;
+  localparam bit [11:0] RegRecBusy = 12'h08c;
+  localparam bit [11:0] RegRecFirstBeat = 12'h090;
+  localparam bit [11:0] RegRecLastBeat = 12'h094;
+  localparam bit [11:0] RegRecPop = 12'h098;
+  localparam bit [31:0] IdValue = 32'h4757_0100;
+
+  localparam int CauseOk = 0;
+  localparam int CauseWeightCode = 1;
+  localparam int CauseParam = 2;
+  localparam int CauseSlverr = 3;
+  localparam int CauseDecerr = 4;
+  localparam int CauseAbort = 5;
+  localparam int CauseCancelled = 6;
+
+  virtual gw_tb_apb_if apb_vif;
+  virtual gw_tb_axi_if axi_vif;
+  gw_tb_rng rng;
+  gw_tb_rng memory_rng;
+  gw_tb_plan plan;
+  gw_tb_mem memory;
+  gw_tb_scoreboard board;
+  gw_tb_apb_driver apb;
+  gw_tb_axi_memory axi;
+  gw_tb_axi_monitor monitor;
+  gw_tb_coverage coverage;
+
+  longint cycle;
+  string test_name;
+
+  // completion slots in push order, each naming its descriptor
+  int slot_desc[$];
+  bit slot_refused[$];
+  int next_slot;
+  gw_tb_rec_regs_t record_of_desc[int];
+  bit [31:0] staged[12];
+  bit staged_known;
+  longint last_push_cycle;
+  bit last_push_refused;
+  int last_push_code;
+  bit [1:0] irq_enable;
+  longint irq_write_cycle;
+  bit previous_irq_done;
+  bit previous_irq_error;
+  bit [31:0] next_free;
+
+  function new(virtual gw_tb_apb_if apb_bus, virtual gw_tb_axi_if axi_bus);
+    apb_vif = apb_bus;
+    axi_vif = axi_bus;
+    rng = new(1);
+    memory_rng = new(1);
+    plan = new();
+    memory = new();
+    board = new();
+    apb = new(apb_vif, rng);
+    axi = new(axi_vif, memory, memory_rng, plan, board);
+    coverage = new();
+    monitor = new(axi_vif, apb_vif, coverage);
+  endfunction
+
+  // per-cycle work, called at every rising edge before any update of that edge
+  function void step();
+    cycle++;
+    gw_tb_log::cycle = cycle;
+    monitor.step(cycle);
+    axi.step(cycle);
+    check_irq_pins();
+    if (cycle >= plan.timeout) begin
+      gw_tb_log::error($sformatf("watchdog fired after %0d cycles", cycle));
+      finish();
+    end
+  endfunction
+
+  function void check_irq_pins();
+    bit settled = cycle - irq_write_cycle > 3;
+    if (!apb_vif.rst_n) begin
+      previous_irq_done = 0;
+      previous_irq_error = 0;
+      return;
+    end
+    if (settled) begin
+      if (apb_vif.irq_done && !irq_enable[0]) gw_tb_log::error("irq_done high while disabled");
+      if (apb_vif.irq_error && !irq_enable[1]) gw_tb_log::error("irq_error high while disabled");
+      if (!apb_vif.irq_done && previous_irq_done)
+        gw_tb_log::error("irq_done fell without a write to IRQ_STATUS or IRQ_ENABLE");
+      if (!apb_vif.irq_error && previous_irq_error)
+        gw_tb_log::error("irq_error fell without a write to IRQ_STATUS or IRQ_ENABLE");
+    end
+    previous_irq_done = apb_vif.irq_done;
+    previous_irq_error = apb_vif.irq_error;
+  endfunction
+
+  function void finish();
+    if (gw_tb_log::errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s (%0d errors)", gw_tb_log::first_error, gw_tb_log::errors);
+      $fatal(1, "test failed");
+    end
+  endfunction
+
+  task wait_cycles(int count);
+    repeat (count) @(posedge apb_vif.clk);
+  endtask
+
+  // register access
+  task read(input bit [11:0] address, output bit [31:0] data);
+    apb.read(address, data);
+  endtask
+
+  task write(input bit [11:0] address, input bit [31:0] data, input bit [3:0] strobe = 4'hf);
+    apb.write(address, data, strobe);
+    if (address == RegIrqStatus || address == RegIrqEnable) irq_write_cycle = cycle;
+    if (address == RegIrqEnable) begin
+      if (strobe[0]) irq_enable = data[1:0];
+    end
+  endtask
+
+  task expect_read(input bit [11:0] address, input bit [31:0] value, input string name,
+                   input bit [31:0] mask = 32'hffff_ffff);
+    apb.expect_read(address, value, name, mask);
+  endtask
+
+  // reset, ending with an access in the first cycle after rst_n rises
+  task reset(int cycles, bit first_write = 0);
+    apb.idle();
+    apb_vif.rst_n <= 1'b0;
+    wait_cycles(cycles);
+    staged_known = 0;
+    irq_enable = 0;
+    slot_desc.delete();
+    slot_refused.delete();
+    next_slot = 0;
+    apb_vif.rst_n <= 1'b1;
+    gw_tb_log::info($sformatf("reset released after %0d cycles", cycles));
+    if (first_write) begin
+      write(RegStaging + 12'h2c, 32'h0000_5a5a);
+      expect_read(RegStaging + 12'h2c, 32'h0000_5a5a, "D_TAG written in the first cycle");
+      write(RegStaging + 12'h2c, 32'h0);
+    end else begin
+      expect_read(RegId, IdValue, "ID read in the first cycle");
+    end
+  endtask
+
+  function void configure_from_plusargs();
+    int value;
+    if ($value$plusargs("rd_min=%d", value)) plan.rd_latency_min = value;
+    if ($value$plusargs("rd_max=%d", value)) plan.rd_latency_max = value;
+    if ($value$plusargs("wr_min=%d", value)) plan.wr_latency_min = value;
+    if ($value$plusargs("wr_max=%d", value)) plan.wr_latency_max = value;
+    if ($value$plusargs("stall=%d", value)) plan.stall = value;
+    if ($value$plusargs("timeout=%d", value)) plan.timeout = value;
+  endfunction
+
+  // descriptor push
+  task stage(bit [31:0] words[12]);
+    for (int i = 0; i < 12; i++) begin
+      if (staged_known && staged[i] == words[i] && !rng.percent(10)) continue;
+      write(RegStaging + 12'(4 * i), words[i]);
+      staged[i] = words[i];
+    end
+    staged_known = 1;
+  endtask
+
+  task push_words(input bit [31:0] words[12], output bit refused, output int code);
+    bit [31:0] check;
+    stage(words);
+    apb.push(refused);
+    last_push_cycle = cycle;
+    code = 0;
+    if (refused) begin
+      read(RegErrCheck, check);
+      code = int'(check);
+    end
+    coverage.sample_push(words, code, pending_slots());
+  endtask
+
+  function int pending_slots();
+    int count;
+    for (int i = next_slot; i < slot_desc.size(); i++) if (!slot_refused[i]) count++;
+    return count;
+  endfunction
+
+  // push one descriptor of the plan, retried after a pop while the queue is full
+  task push_desc(int index, bit [31:0] words[12], bit refusal_expected);
+    bit refused;
+    int code;
+    forever begin
+      push_words(words, refused, code);
+      last_push_refused = refused;
+      last_push_code = code;
+      if (!refused) begin
+        slot_desc.push_back(index);
+        slot_refused.push_back(0);
+        return;
+      end
+      if (refusal_expected) return;
+      if (code == 2) begin
+        collect(0);
+        continue;
+      end
+      // a layer refused because an earlier one failed stands in for its cancelled record
+      if (code == 1 && slot_desc.size() < board.records.size() &&
+          board.records[slot_desc.size()].cause == CauseCancelled) begin
+        slot_desc.push_back(index);
+        slot_refused.push_back(1);
+        return;
+      end
+      gw_tb_log::error($sformatf("push of descriptor %0d refused with check %0d", index, code));
+      return;
+    end
+  endtask
+
+  // completion records
+  task wait_for_irq(int limit);
+    for (int i = 0; i < limit; i++) begin
+      @(posedge apb_vif.clk);
+      if (apb_vif.irq_done) return;
+    end
+  endtask
+
+  task read_record(output gw_tb_rec_regs_t record, output bit valid);
+    bit [31:0] info;
+    read(RegRecInfo, info);
+    valid = info[31];
+    if (!valid) begin
+      if (info != 0) gw_tb_log::error($sformatf("REC_INFO %08h without valid", info));
+      return;
+    end
+    record.tag = info[15:0];
+    record.cause = int'(info[19:16]);
+    read(RegRecSaturated, record.saturated);
+    read(RegRecActive, record.active);
+    read(RegRecBusy, record.busy);
+    read(RegRecFirstBeat, record.first_beat);
+    read(RegRecLastBeat, record.last_beat);
+  endtask
+
+  task check_error_state(gw_tb_rec_regs_t record);
+    bit [31:0] value;
+    read(RegIrqStatus, value);
+    if (!value[1]) gw_tb_log::error($sformatf("IRQ_STATUS.ERROR clear after cause %0d", record.cause));
+    read(RegErrStatus, value);
+    if (!value[record.cause])
+      gw_tb_log::error($sformatf("ERR_STATUS %02h lacks the bit of cause %0d", value, record.cause));
+    expect_read(RegErrLayer, {12'd0, 4'(record.cause), record.tag}, "ERR_LAYER");
+    read(RegErrAddr, value);
+    if (record.cause == CauseSlverr || record.cause == CauseDecerr) begin
+      if (!(value inside {axi.error_addresses}))
+        gw_tb_log::error($sformatf("ERR_ADDR %08h is no burst that got an error", value));
+    end else if (value != 0) begin
+      gw_tb_log::error($sformatf("ERR_ADDR %08h for cause %0d", value, record.cause));
+    end
+  endtask
+
+  function void match_record(gw_tb_rec_regs_t record);
+    gw_tb_record_t expected;
+    while (next_slot < slot_desc.size() && slot_refused[next_slot]) next_slot++;
+    if (next_slot >= slot_desc.size()) begin
+      gw_tb_log::error($sformatf("record tag %04h cause %0d with no layer accepted", record.tag,
+                                 record.cause));
+      return;
+    end
+    record_of_desc[slot_desc[next_slot]] = record;
+    coverage.sample_record(record.cause, record.saturated);
+    if (next_slot >= board.records.size()) begin
+      gw_tb_log::error($sformatf("unexpected record tag %04h cause %0d", record.tag, record.cause));
+    end else begin
+      expected = board.records[next_slot];
+      if (record.tag != expected.tag || record.cause != expected.cause ||
+          (expected.saturated >= 0 && longint'(record.saturated) != expected.saturated))
+        gw_tb_log::error($sformatf(
+                         "record %0d: tag %04h cause %0d saturated %0d, expected %04h %0d %0d",
+                         next_slot, record.tag, record.cause, record.saturated, expected.tag,
+                         expected.cause, expected.saturated));
+    end
+    if (record.cause == CauseOk) begin
+      if (record.busy > record.active || record.busy == 0)
+        gw_tb_log::error($sformatf("record %04h busy %0d against active %0d", record.tag,
+                                   record.busy, record.active));
+      if (record.last_beat - record.first_beat >= record.active)
+        gw_tb_log::error($sformatf("record %04h beats %0d to %0d against active %0d", record.tag,
+                                   record.first_beat, record.last_beat, record.active));
+    end
+    gw_tb_log::info($sformatf("record tag %04h cause %0d saturated %0d active %0d busy %0d",
+                              record.tag, record.cause, record.saturated, record.active,
+                              record.busy));
+    next_slot++;
+  endfunction
+
+  // pop records, all of those owed or at least one
+  task collect(bit all);
+    gw_tb_rec_regs_t record;
+    bit valid;
+    bit armed;
+    int popped;
+    bit [31:0] value;
+    forever begin
+      if (all ? pending_slots() == 0 : popped > 0) return;
+      read_record(record, valid);
+      if (!valid) begin
+        write(RegIrqStatus, 32'h1);
+        read_record(record, valid);
+        if (!valid) begin
+          armed = 1;
+          wait_for_irq(256);
+          continue;
+        end
+      end else if (armed) begin
+        read(RegIrqStatus, value);
+        if (!value[0]) gw_tb_log::error("record held but IRQ_STATUS.DONE clear");
+        if (apb_vif.irq_done != (value[0] & irq_enable[0]))
+          gw_tb_log::error("irq_done differs from IRQ_STATUS.DONE and IRQ_ENABLE.DONE");
+      end
+      armed = 0;
+      if (record.cause inside {[CauseWeightCode : CauseAbort]}) check_error_state(record);
+      write(RegRecPop, rng.next(), 4'(rng.next()));
+      match_record(record);
+      popped++;
+    end
+  endtask
+
+  // wait for every owed record, then clear the error state
+  task wait_idle();
+    bit [31:0] value;
+    int polls;
+    collect(1);
+    do begin
+      read(RegStatus, value);
+      polls++;
+    end while ((value[0] || value[1]) && polls < 10000);
+    if (value[1:0] != 0) gw_tb_log::error($sformatf("STATUS %08h does not go idle", value));
+    read(RegErrStatus, value);
+    if (value != 0) begin
+      write(RegErrStatus, 32'h3f, 4'(rng.next()));
+      expect_read(RegErrStatus, 0, "ERR_STATUS after clearing");
+      expect_read(RegErrLayer, 0, "ERR_LAYER after clearing ERR_STATUS");
+      expect_read(RegErrAddr, 0, "ERR_ADDR after clearing ERR_STATUS");
+    end
+    write(RegIrqStatus, 32'h3, 4'(rng.next()));
+  endtask
+
+  task abort_at(int delay);
+    while (cycle < last_push_cycle + delay) @(posedge apb_vif.clk);
+    sample_abort();
+    write(RegCtrl, 32'h1, 4'(rng.next()));
+  endtask
+
+  function void sample_abort();
+    if (monitor.write_beat != 0) coverage.sample_event(2);
+    else if (monitor.reads_outstanding != 0) coverage.sample_event(1);
+    else if (monitor.quiet()) coverage.sample_event(0);
+  endfunction
+
+  task execute(gw_tb_plan test_plan);
+    for (int i = 0; i < test_plan.actions.size(); i++) begin
+      gw_tb_action_t action = test_plan.actions[i];
+      bit expected = i + 1 < test_plan.actions.size() &&
+          test_plan.actions[i+1].kind == ACT_EXPECT_REFUSED;
+      case (action.kind)
+        ACT_DESC: push_desc(action.index, action.words, expected);
+        ACT_EXPECT_REFUSED: begin
+          if (!last_push_refused)
+            gw_tb_log::error($sformatf("push accepted, expected refusal with check %0d",
+                                       action.value));
+          else if (last_push_code != action.value)
+            gw_tb_log::error($sformatf("push refused with check %0d, expected %0d",
+                                       last_push_code, action.value));
+          write(RegErrStatus, 32'h3f, 4'(rng.next()));
+          write(RegIrqStatus, 32'h2, 4'(rng.next()));
+        end
+        ACT_ABORT_AT: abort_at(action.value);
+        ACT_WAIT_IDLE: wait_idle();
+        default: ;
+      endcase
+    end
+  endtask
+
+  // end of test: every record, a quiet bus, an idle block, the targets and the memory
+  task conclude();
+    bit [31:0] status;
+    int polls;
+    collect(1);
+    if (next_slot < board.records.size())
+      gw_tb_log::error($sformatf("%0d expected records never came",
+                                 board.records.size() - next_slot));
+    while (!(monitor.quiet() && axi.idle()) && polls < 5000) begin
+      @(posedge apb_vif.clk);
+      polls++;
+    end
+    if (!monitor.quiet()) gw_tb_log::error("AXI transactions still outstanding at the end");
+    read(RegStatus, status);
+    if (status[11:0] != 0) gw_tb_log::error($sformatf("STATUS %08h at the end", status));
+    check_targets();
+    board.final_check(memory);
+    gw_tb_log::info($sformatf("%0d cycles, %0d AR, %0d AW, %0d R beats, %0d W beats", cycle,
+                              monitor.ar_count, monitor.aw_count, monitor.r_beats,
+                              monitor.w_beats));
+    gw_tb_log::info($sformatf("peak outstanding %0d reads, %0d writes",
+                              monitor.reads_outstanding_peak, monitor.writes_outstanding_peak));
+  endtask
+
+  function void check_targets();
+    foreach (board.util_checks[i]) begin
+      gw_tb_perf_t check = board.util_checks[i];
+      real utilization;
+      if (!record_of_desc.exists(check.first)) begin
+        gw_tb_log::error($sformatf("no record for descriptor %0d", check.first));
+        continue;
+      end
+      utilization = real'(record_of_desc[check.first].busy) /
+          real'(record_of_desc[check.first].active);
+      $display("PERF util_%0d %.4f", check.first, utilization);
+      if (utilization < check.fraction)
+        gw_tb_log::error($sformatf("utilization of descriptor %0d is %.4f, below %.4f",
+                                   check.first, utilization, check.fraction));
+    end
+    foreach (board.gap_checks[i]) begin
+      gw_tb_perf_t check = board.gap_checks[i];
+      longint gap;
+      if (!record_of_desc.exists(check.first) || !record_of_desc.exists(check.second)) begin
+        gw_tb_log::error($sformatf("no records for descriptors %0d and %0d", check.first,
+                                   check.second));
+        continue;
+      end
+      gap = longint'($signed(record_of_desc[check.second].first_beat -
+                             record_of_desc[check.first].last_beat - 32'd1));
+      $display("PERF gap_%0d_%0d %0d", check.first, check.second, gap);
+      if (gap > check.limit)
+        gw_tb_log::error($sformatf("gap from descriptor %0d to %0d is %0d cycles, above %0d",
+                                   check.first, check.second, gap, check.limit));
+    end
+  endfunction
+
+  task run();
+    string path;
+    gw_tb_stim_reader reader;
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    monitor.trace = $test$plusargs("trace");
+    rng.reseed(longint'(seed));
+    apb.idle();
+    if ($value$plusargs("test=%s", test_name)) begin
+      plan.seed = longint'(seed);
+      plan.rd_latency_min = 1;
+      plan.rd_latency_max = 120;
+      plan.wr_latency_min = 1;
+      plan.wr_latency_max = 80;
+      plan.stall = 10;
+      plan.timeout = 1_000_000;
+      configure_from_plusargs();
+      memory_rng.reseed(plan.seed);
+      next_free = 32'h1000_0000 + 32'(rng.range(0, 4095));
+      gw_tb_log::info($sformatf("directed test %s seed %0d", test_name, seed));
+      run_directed();
+    end else begin
+      if (!$value$plusargs("stim=%s", path)) path = "stim.txt";
+      reader = new();
+      if (!reader.read(path, plan, memory, board)) finish();
+      configure_from_plusargs();
+      memory_rng.reseed(plan.seed);
+      gw_tb_log::info($sformatf("stimulus %s: %0d descriptors, %0d records expected", path,
+                                plan.descriptors, board.records.size()));
+      reset(rng.range(2, 12));
+      write(RegIrqEnable, 32'h3);
+      execute(plan);
+      conclude();
+    end
+    finish();
+  endtask
+
+  // directed tests without the reference model
+  task run_directed();
+    gw_tb_directed directed = new(this);
+    case (test_name)
+      "regs": directed.registers();
+      "push_refusals": directed.push_refusals();
+      "reset_mid": directed.reset_mid_traffic();
+      "abort_write": directed.abort_during_write();
+      "flat": directed.flat_layers();
+      default: gw_tb_log::error($sformatf("unknown test %s", test_name));
+    endcase
+  endtask
+endclass

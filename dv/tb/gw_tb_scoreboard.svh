@@ -1,0 +1,117 @@
+// a negative saturation count is not checked
+typedef struct {
+  bit [15:0] tag;
+  int cause;
+  longint saturated;
+} gw_tb_record_t;
+
+typedef struct {
+  bit [15:0] tag;
+  int cause;
+  bit [31:0] saturated;
+  bit [31:0] active;
+  bit [31:0] busy;
+  bit [31:0] first_beat;
+  bit [31:0] last_beat;
+} gw_tb_rec_regs_t;
+
+typedef struct {
+  int first;
+  int second;
+  real fraction;
+  longint limit;
+} gw_tb_perf_t;
+
+class gw_tb_scoreboard;
+  bit [7:0] expected[bit [31:0]];
+  int unsigned write_count[bit [31:0]];
+  bit [31:0] may_low[$];
+  bit [31:0] may_high[$];
+  gw_tb_record_t records[$];
+  gw_tb_perf_t util_checks[$];
+  gw_tb_perf_t gap_checks[$];
+  longint beats_written;
+  longint bytes_written;
+
+  function void expect_byte(bit [31:0] address, bit [7:0] value);
+    expected[address] = value;
+  endfunction
+
+  function void allow(bit [31:0] low, bit [31:0] high);
+    may_low.push_back(low);
+    may_high.push_back(high);
+  endfunction
+
+  function bit may_write(bit [31:0] address);
+    foreach (may_low[i]) if (address >= may_low[i] && address <= may_high[i]) return 1;
+    return 0;
+  endfunction
+
+  // drop the expectation of a range, used when a layer is lost to a reset
+  function void forget(bit [31:0] low, bit [31:0] high);
+    bit [31:0] address;
+    allow(low, high);
+    if (expected.first(address)) begin
+      do begin
+        if (address >= low && address <= high) write_count.delete(address);
+      end while (expected.next(address));
+    end
+    for (longint a = low; a <= high; a++) expected.delete(32'(a));
+  endfunction
+
+  function void write_beat(bit [31:0] address, bit [127:0] data, bit [15:0] strobe);
+    beats_written++;
+    for (int i = 0; i < 16; i++) begin
+      bit [31:0] byte_address;
+      bit [7:0] value;
+      if (!strobe[i]) continue;
+      byte_address = {address[31:4], 4'(i)};
+      value = data[i*8+:8];
+      bytes_written++;
+      if (expected.exists(byte_address)) begin
+        write_count[byte_address]++;
+        if (may_write(byte_address)) continue;
+        if (write_count[byte_address] > 1)
+          gw_tb_log::error($sformatf("byte %08h written %0d times", byte_address,
+                                     write_count[byte_address]));
+        else if (value != expected[byte_address])
+          gw_tb_log::error($sformatf("byte %08h written %02h, expected %02h", byte_address, value,
+                                     expected[byte_address]));
+      end else if (!may_write(byte_address)) begin
+        gw_tb_log::error($sformatf("write outside the output at %08h (value %02h)", byte_address,
+                                   value));
+      end
+    end
+  endfunction
+
+  function void final_check(gw_tb_mem memory);
+    bit [31:0] address;
+    int missing;
+    int wrong;
+    if (!expected.first(address)) return;
+    do begin
+      bit [7:0] value = memory.read_byte(address);
+      if (!may_write(address) && (!write_count.exists(address) || write_count[address] == 0)) begin
+        if (missing < 8) gw_tb_log::error($sformatf("byte %08h never written", address));
+        missing++;
+      end else if (value != expected[address]) begin
+        if (wrong < 8)
+          gw_tb_log::error($sformatf("byte %08h holds %02h at the end, expected %02h", address,
+                                     value, expected[address]));
+        wrong++;
+      end
+    end while (expected.next(address));
+    if (missing > 0) gw_tb_log::error($sformatf("%0d output bytes never written", missing));
+    if (wrong > 0) gw_tb_log::error($sformatf("%0d output bytes wrong at the end", wrong));
+  endfunction
+
+  function void clear();
+    expected.delete();
+    write_count.delete();
+    may_low.delete();
+    may_high.delete();
+    records.delete();
+    util_checks.delete();
+    gap_checks.delete();
+  endfunction
+endclass

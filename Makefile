@@ -11,12 +11,13 @@ VLT := rtl/lint/gw.vlt
 
 UNIT_TESTS :=
 -include dv/unit/*/unit.mk
+-include formal/formal.mk
 
 .PHONY: all ci lint elab test unit model-test top-test accuracy perf coverage formal mutants synth pnr clean
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 # lint of the shipped build and of the simulation build with checkers
 lint:
@@ -35,15 +36,23 @@ unit: $(UNIT_TESTS)
 
 model-test:
 	$(PYTHON) -m pytest -q dv/model
+	$(PYTHON) dv/model/accuracy.py
 
 top-test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
 
 accuracy:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --accuracy
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --accuracy 'accuracy/*'
+	$(PYTHON) dv/model/accuracy.py
 
 perf:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --perf
+
+coverage:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --coverage --accuracy
+
+mutants:
+	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS)
 
 synth:
 	$(MAKE) -C syn synth

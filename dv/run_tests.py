@@ -236,6 +236,9 @@ def run_case(case, build_dir, timeout, coverage):
     return result
 
 
+COVERAGE_TARGET = 90.0
+
+
 def merge_coverage(build_dir, results):
     files = [str(build_dir / "run" / r.case.name / "coverage.dat") for r in results]
     files = [f for f in files if Path(f).exists()]
@@ -271,12 +274,19 @@ def merge_coverage(build_dir, results):
             number, block, branch, count = line[5:].split(",")[:4]
             key = (source, number, block, branch)
             branches[key] = branches.get(key, False) or (count not in ("-", "0"))
+    met = True
     for kind, points in (("lines", lines), ("branches", branches)):
-        if points:
-            hit = sum(points.values())
-            print(f"rtl {kind}: {hit} of {len(points)}, {100.0 * hit / len(points):.1f}%")
+        if not points:
+            print(f"rtl {kind}: no coverage points found")
+            met = False
+            continue
+        hit = sum(points.values())
+        percent = 100.0 * hit / len(points)
+        print(f"rtl {kind}: {hit} of {len(points)}, {percent:.1f}% (target {COVERAGE_TARGET}%)")
+        if percent < COVERAGE_TARGET:
+            met = False
     print(f"merged coverage data in {merged.relative_to(ROOT)}")
-    return True
+    return met
 
 
 def main():

@@ -1,0 +1,226 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants.
+
+draw: picks lines with shuf, half in control logic, and appends rows to
+      mutants.tsv. Rows already in the table are kept as they are.
+run:  applies each row to a copy of the tree and runs the row's test.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).with_name("mutants.tsv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+UNIT_TESTS = {
+    "csr": "unit-csr",
+    "dma": "unit-dma",
+    "act_buf": "unit-act_buf",
+    "wgt": "unit-datapath",
+    "mult_bank": "unit-datapath",
+    "pe_array": "unit-datapath",
+    "acc_buf": "unit-acc_buf",
+    "post": "unit-post",
+    "seq": "unit-seq",
+}
+
+# fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (" == ", " != "),
+    (" != ", " == "),
+    (" && ", " || "),
+    (" || ", " && "),
+    (" + 1'b1", " - 1'b1"),
+    (" - 1'b1", " + 1'b1"),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" > ", " >= "),
+    (" >= ", " > "),
+    (" < ", " <= "),
+    ("<= 1'b1;", "<= 1'b0;"),
+    ("<= 1'b0;", "<= 1'b1;"),
+    ("= 1'b1;", "= 1'b0;"),
+    ("= 1'b0;", "= 1'b1;"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("(!", "("),
+    (" ~", " "),
+]
+
+CONTROL = re.compile(
+    r"valid|ready|state|count|ptr|done|first|last|end|flush|squash|busy|"
+    r"credit|pending|full|empty|err|abort|hold|stall|wrap|issue|grant|idle"
+)
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|localparam|typedef|assert|bind|for)")
+
+
+def mutate(text):
+    for old, new in OPERATORS:
+        if old in text:
+            return old, new
+    return None
+
+
+def candidates():
+    pools = {"control": [], "data": []}
+    for unit in UNIT_TESTS:
+        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            rel = path.relative_to(ROOT).as_posix()
+            for number, text in enumerate(path.read_text().splitlines(), 1):
+                if SKIP.match(text) or not mutate(text):
+                    continue
+                kind = "control" if CONTROL.search(text) else "data"
+                pools[kind].append(f"{unit}\t{rel}\t{number}")
+    return pools
+
+
+def shuf(lines, count, seed):
+    source = ROOT / "build" / "mutants" / "random_source"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((seed * 4096).encode())
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(lines) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return result.stdout.splitlines()
+
+
+def load():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def save(rows):
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = load()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    pools = candidates()
+    for kind in ("control", "data"):
+        pool = [entry for entry in pools[kind] if tuple(entry.split("\t")[1:]) not in taken]
+        for entry in shuf(pool, args.count // 2, f"{args.seed}-{kind}"):
+            unit, rel, number = entry.split("\t")
+            text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
+            old, new = mutate(text)
+            rows.append({
+                "id": f"M{next_id:02d}",
+                "unit": unit,
+                "kind": kind,
+                "file": rel,
+                "line": number,
+                "old": text.strip(),
+                "new": text.replace(old, new, 1).strip(),
+                "test": UNIT_TESTS[unit],
+            })
+            next_id += 1
+    save(rows)
+    print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
+
+
+def copy_tree(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    files = subprocess.run(
+        ["git", "ls-files", "-co", "--exclude-standard"],
+        cwd=ROOT, capture_output=True, text=True, check=True,
+    ).stdout.splitlines()
+    for name in files:
+        source = ROOT / name
+        if source.is_file():
+            target = destination / name
+            target.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, target)
+
+
+def run_one(row, timeout):
+    work = ROOT / "build" / "mutants" / row["id"]
+    copy_tree(work)
+    path = work / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row["id"], "line gone", ""
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+
+    lint = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+         "-F", "rtl/gw.f", "--top-module", "gw_top"],
+        cwd=work, capture_output=True, text=True,
+    )
+    if lint.returncode != 0:
+        return row["id"], "build error", lint.stderr[-400:]
+
+    test = row["test"]
+    if test.startswith("top:"):
+        command = [sys.executable, "dv/run_tests.py", "--jobs", "1", test[4:]]
+    else:
+        command = ["make", f"ROOT={work}", test]
+    env = dict(os.environ, TMPDIR="/tmp")
+    try:
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True,
+                                timeout=timeout, env=env)
+    except subprocess.TimeoutExpired:
+        return row["id"], "timeout", ""
+    status = "killed" if result.returncode != 0 else "survived"
+    return row["id"], status, (result.stdout + result.stderr)[-400:]
+
+
+def run(args):
+    rows = load()
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units.split(",")]
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for mutant, status, tail in pool.map(lambda row: run_one(row, args.timeout), rows):
+            results[mutant] = status
+            print(f"{mutant} {status}", flush=True)
+            if status not in ("killed", "survived"):
+                print(tail)
+    waived = {line.split()[0] for line in
+              Path(__file__).with_name("waived.txt").read_text().splitlines()
+              if line.strip() and not line.startswith("#")}
+    failed = [m for m, s in results.items() if s != "killed" and m not in waived]
+    print(f"{sum(s == 'killed' for s in results.values())} killed, "
+          f"{len(failed)} not killed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", default="grasswren")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--timeout", type=int, default=1800)
+    run_parser.add_argument("--units", default="")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -2,8 +2,10 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it
-and who worked concrete cases through it. The plan was fixed for every case
-below. The last column names the test or run that covers the case. Test names
+and who worked concrete cases through it. Rows 1 to 9 come from that review,
+and rows 10 to 14 from a second reading of the plan against the requirements.
+The plan was fixed for every case below except where the fix column says
+otherwise. The last column names the test or run that covers the case. Test names
 are case files in ``dv/tests/cases`` run by ``make test``, or unit testbench
 targets.
 
@@ -24,7 +26,7 @@ targets.
      - high
      - The beat tag names a parameter slot, gw_post holds eight slots, and a
        segment issues only when its slot is loaded.
-     - TBD
+     - ``conv3x3_single_pass_groups``, ``conv1x1_single_pass_groups``, ``dw_single_pass_groups`` (read latency 50 to 300, a different record per channel). Pass.
    * - 2
      - An illegal weight code in the next layer, fetched while the current
        layer computed, was charged to the current layer, and the next layer
@@ -34,7 +36,7 @@ targets.
      - Errors are charged to the layer whose request caused them. Earlier
        layers complete normally, later ones are cancelled, and every accepted
        descriptor gets exactly one record.
-     - TBD
+     - ``err_weight_code_next``, ``err_slverr_last_write``, ``err_decerr_last_write``, ``err_oldest_wins``. Pass.
    * - 3
      - 3×3 with padding 1 on a 1×1 map with pooling has an empty output. No
        write was issued, the layer never completed, and every later layer
@@ -42,7 +44,7 @@ targets.
      - high
      - An empty output is refused at push (check 7). Completion means last
        beat retired and all issued writes acknowledged.
-     - TBD
+     - ``push_empty_output`` (every empty case refused with code 7, and a legal layer with a 1×1 pooled output). Pass.
    * - 4
      - After an R-channel SLVERR with 15 reads of 512 bytes outstanding,
        software cleared the error and pushed, and the old layer's beats and
@@ -51,7 +53,7 @@ targets.
      - Pushes are refused while draining, and records are written only when
        nothing is outstanding. A reset of the block alone is preceded by an
        abort.
-     - TBD
+     - ``err_slverr_read`` (error with reads outstanding, the later layer cancelled), ``dir_abort_write`` (abort during a write burst), ``dir_reset_mid`` (reset in traffic, then an access in the first cycle after reset). A push issued as early as the block allows after the clear is not yet a separate test.
    * - 5
      - On one-port macros with pixels interleaved over macros, a 10×5 output
        put pixel 48's write and pixel 0's read in one macro in the same cycle
@@ -59,27 +61,27 @@ targets.
      - medium
      - Pixel-pair words read once and written once per pass, with a one-pair
        write buffer covered by the bypass.
-     - TBD
+     - ``make unit-acc_buf`` (1, 2, 3, odd and up to 1,024 pixels, random gaps, bypass), ``conv3x3_out7x7``, ``conv3x3_out10x5``. Pass.
    * - 6
      - Chained 56×56 layers waited for the producer to complete, leaving about
        1,450 idle cycles against 64.
      - medium
      - Per-group row watermarks gate each line read of an exact chain.
-     - TBD
+     - ``perf_back_to_back`` and ``perf_chain_56x56`` measure the gap (``make perf``), ``conv3x3_chain_last_slot`` checks the bytes. Pass.
    * - 7
      - Depthwise with a planar input fetched one 56-byte row per burst, which
        kept the array at most about 31% busy.
      - medium
      - Per-channel runs of 512 bytes or more, interleaved across channels,
        with a shorter first run and per-line readiness.
-     - TBD
+     - ``perf_dw_56x56`` (``make perf``). Fails, listed in the known issues.
    * - 8
      - Depthwise output in two fixed halves left the writer idle at every
        fill and tile boundary, about 69% busy.
      - medium
      - The output buffer is a ring of row-group slots, drained as each
        completes, across tiles and layers.
-     - TBD
+     - ``perf_dw_56x56`` and ``perf_dw_back_to_back`` (``make perf``). Both fail, listed in the known issues.
    * - 9
      - Strict activation-first read priority fetched two depthwise tiles
        before the first weight block, so the first beat came at about cycle
@@ -87,4 +89,48 @@ targets.
      - medium
      - The fetch walker issues in need order, and depthwise weight blocks are
        288 bytes.
-     - TBD
+     - ``perf_dw_56x56`` and ``perf_dw_back_to_back`` (``make perf``). Both fail, listed in the known issues.
+   * - 10
+     - A 3×3 layer whose output lies over its own input, 64 to 64 channels on
+       56×56, overwrote the halo row of the next band before it was read. Read
+       as a hazard against itself, the layer would wait for its own
+       completion and hang.
+     - high
+     - An output range that overlaps the layer's own input, weight or
+       parameter range is refused at push (check 9). The hazard rules look
+       only at earlier layers.
+     - ``push_in_place`` (refused with code 9), ``conv3x3_chain_pingpong``.
+       Pass.
+   * - 11
+     - Layer N + 1 fails on an illegal weight code, and later a write of layer
+       N returns SLVERR. Whether N or N + 1 is the failing layer, and which
+       cause the log keeps, was open.
+     - high
+     - The failing layer is the oldest layer with an error, even when its
+       error arrives later. Every younger layer is cancelled and the log is
+       written from the failing layer when the drain ends.
+     - ``err_oldest_wins``. Pass.
+   * - 12
+     - Two independent 1×1 layers on 14×14 with 32 to 128 channels. With two
+       parameter sets, layer B's first records could be fetched only when A's
+       last group was issuing, so the array idled for more than 120 cycles.
+     - medium
+     - gw_post holds eight parameter groups, fetched ahead in need order.
+     - ``perf_param_gap_1x1`` (``make perf``). Fails, listed in the known
+       issues.
+   * - 13
+     - Depthwise 56×56 with 64 channels. Read runs of at least 512 bytes and
+       output slots of 14 rows leave a tail at the end of the last tile that
+       uses up the margin of the 80% target.
+     - medium
+     - Not yet fixed. Tapered read runs and output slots at the end of a
+       layer are the planned fix.
+     - ``perf_dw_56x56`` (``make perf``). Fails, listed in the known issues.
+   * - 14
+     - Two layers write the channel halves of one tensor, and a third reads
+       it whole. The row watermarks apply only to an exact chain, so the third
+       layer waits for the second to complete, about 1,000 idle cycles.
+     - medium
+     - Not yet fixed. Watermarks per producer for channel-aligned slices of
+       the input are the planned fix.
+     - ``perf_concat_gap`` (``make perf``). Result in the known issues.

@@ -442,7 +442,7 @@ class Generator:
             return layer
 
         # input tensor
-        if source is not None:
+        if source is not None or in_spec.get("produced"):
             tensor = model.read_tensor(
                 self.scratch,
                 desc.in_base,

@@ -11,7 +11,13 @@ class gw_tb_directed;
 
   function bit [31:0] allocate(longint size);
     bit [31:0] base;
-    if (rng.percent(15)) env.next_free = (env.next_free | 32'hfff) + 1 - 32'(rng.range(1, 200));
+    bit [31:0] near_page;
+
+    // a jump to just below the next page must never move back over the last tensor
+    if (rng.percent(15)) begin
+      near_page = (env.next_free | 32'hfff) + 1 - 32'(rng.range(1, 200));
+      if (near_page > env.next_free) env.next_free = near_page;
+    end
     base = env.next_free + 32'(rng.range(16, 300));
     env.next_free = base + 32'(size);
     return base;

@@ -123,6 +123,12 @@ module gw_seq_compute
   logic [ADDR_W-1:0] group_addr;
   logic [ADDR_W-1:0] band_row_addr;
   logic [ADDR_W-1:0] row_addr_out;
+  logic [SLOT_ROWS_W-1:0] ramp_shift;
+  logic ramp_full;
+  logic [SLOT_ROWS_W-1:0] cur_slot_rows;
+  logic [OBUF_LAW:0] cur_slot_words;
+  logic [ADDR_W-1:0] cur_slot_pitch;
+  logic [ADDR_W-1:0] open_slot_pitch;
 
   // issue
   logic halt;
@@ -182,8 +188,14 @@ module gw_seq_compute
   assign slot_start = last_pass && (slot_left == '0);
   assign pool_odd = p.pool && row[0];
   assign out_rows_left = p.pool ? ((band_rows - row) >> 1) : (band_rows - row);
-  assign rows_in_slot = (out_rows_left < MAP_W'(p.slot_rows)) ? SLOT_ROWS_W'(out_rows_left) :
-      p.slot_rows;
+  assign rows_in_slot = (out_rows_left < MAP_W'(cur_slot_rows)) ? SLOT_ROWS_W'(out_rows_left) :
+      cur_slot_rows;
+
+  // slots of a new layer start at one row and double, so its first rows fit beside the
+  // previous layer's slots that are still draining
+  assign cur_slot_rows = ramp_full ? p.slot_rows : SLOT_ROWS_W'(1) << ramp_shift;
+  assign cur_slot_words = ramp_full ? p.slot_words : (OBUF_LAW + 1)'(p.out_words) << ramp_shift;
+  assign cur_slot_pitch = ramp_full ? p.slot_pitch : p.out_row_pitch << ramp_shift;
 
   assign ready_ok = (tiles_ready != tile_seq && count_ge(
       tiles_ready, tile_seq
@@ -191,7 +203,7 @@ module gw_seq_compute
   assign weights_ok = count_ge(blocks_good, block_seq + 1'b1);
   assign params_ok = !last_pass || count_ge(params_good, visit + 1'b1);
   assign space_ok = !slot_start || (slot_room &&
-      obuf_used + p.slot_words <= (OBUF_LAW + 1)'(OBUF_BANK_WORDS));
+      obuf_used + cur_slot_words <= (OBUF_LAW + 1)'(OBUF_BANK_WORDS));
   assign room_ok = (32'(inflight) + 32'(seg_valid) < SEG_INFLIGHT);
   assign load = (state == C_ROW) && (!seg_valid || seg_ready) && !halt && ready_ok
       && weights_ok && params_ok && space_ok && room_ok;
@@ -207,6 +219,8 @@ module gw_seq_compute
       visit <= '0;
       obuf_ptr <= '0;
       slot_push <= 1'b0;
+      ramp_shift <= '0;
+      ramp_full <= 1'b0;
     end else begin
       slot_push <= 1'b0;
       if (seg_ready) begin
@@ -228,6 +242,8 @@ module gw_seq_compute
           band_first <= '0;
           group_addr <= p.out_base;
           band_row_addr <= '0;
+          ramp_shift <= '0;
+          ramp_full <= (p.slot_rows <= SLOT_ROWS_W'(1));
           state <= C_BAND;
         end
 
@@ -302,20 +318,29 @@ module gw_seq_compute
                 slot_rows <= rows_in_slot;
                 slot_base <= obuf_ptr;
                 slot_chans <= is_dw ? OUT_CH_W'(block_count) : OUT_CH_W'(LANES);
-                slot_words <= p.slot_words;
+                slot_words <= cur_slot_words;
                 slot_group_addr <= group_addr;
                 slot_row_addr <= row_addr_out;
                 slot_layer_last <= band_last && group_last
                     && (MAP_W + 1)'(out_rows_left) <= (MAP_W + 1)'(rows_in_slot);
-                obuf_ptr <= obuf_ptr + OBUF_LAW'(p.slot_words);
-                out_addr <= obuf_ptr;
+                obuf_ptr <= obuf_ptr + OBUF_LAW'(cur_slot_words);
+                open_slot_pitch <= cur_slot_pitch;
+                if (!ramp_full) begin
+                  if ((SLOT_ROWS_W + 1)'(2) << ramp_shift >= (SLOT_ROWS_W + 1)'(p.slot_rows)) begin
+                    ramp_full <= 1'b1;
+                  end else begin
+                    ramp_shift <= ramp_shift + 1'b1;
+                  end
+                end
+                out_addr  <= obuf_ptr;
                 slot_left <= ((SLOT_ROWS_W + 1)'(rows_in_slot) << p.pool) - 1'b1;
               end else begin
                 slot_left <= slot_left - 1'b1;
               end
-              if (slot_left == (SLOT_ROWS_W + 1)'(1) || (slot_start && rows_in_slot == 1
-                  && !p.pool)) begin
-                row_addr_out <= row_addr_out + p.slot_pitch;
+              if (slot_start && rows_in_slot == 1 && !p.pool) begin
+                row_addr_out <= row_addr_out + cur_slot_pitch;
+              end else if (slot_left == (SLOT_ROWS_W + 1)'(1)) begin
+                row_addr_out <= row_addr_out + open_slot_pitch;
               end
             end
 
@@ -427,7 +452,7 @@ module gw_seq_compute
     if (!rst_n || flush) begin
       obuf_used <= '0;
     end else begin
-      obuf_used <= obuf_used + ((load && slot_start) ? p.slot_words : '0)
+      obuf_used <= obuf_used + ((load && slot_start) ? cur_slot_words : '0)
           - (obuf_free_valid ? obuf_free_words : '0);
     end
   end

@@ -223,9 +223,12 @@ module gw_seq_track
 
       case (state)
         T_RUN: begin
+          // an abort that finds no layer held or queued met the last record and is dropped
           if (abort && !alloc[head_plan] && !pop) begin
-            abort_pending <= 1'b1;
-            state <= T_DRAIN;
+            if (desc_valid) begin
+              abort_pending <= 1'b1;
+              state <= T_DRAIN;
+            end
           end else if (abort || fail_valid) begin
             state <= T_DRAIN;
           end

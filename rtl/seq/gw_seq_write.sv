@@ -94,7 +94,9 @@ module gw_seq_write
   logic [OUT_CH_W-1:0] done_count;
   logic [MAX_GROUPS-1:0][MAP_W-1:0] wm;
 
-  assign slot_room = ((push_ptr - retire_ptr) < (OUT_SLOT_W + 1)'(OUT_SLOTS));
+  // a push still in its register counts, because two one-row slots can start back to back
+  assign slot_room = ((push_ptr - retire_ptr) + (OUT_SLOT_W + 1)'(slot_push)
+      < (OUT_SLOT_W + 1)'(OUT_SLOTS));
   assign head = slots[issue_ptr[OUT_SLOT_W-1:0]];
   assign fs = slots[free_ptr[OUT_SLOT_W-1:0]];
   assign rs = slots[retire_ptr[OUT_SLOT_W-1:0]];

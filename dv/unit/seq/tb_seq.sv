@@ -53,7 +53,8 @@ module tb_seq;
     INJECT_READ,
     INJECT_PARAM,
     INJECT_ABORT,
-    INJECT_WRITE
+    INJECT_WRITE,
+    INJECT_ABORT_LATE
   } inject_e;
 
   inject_e inject = INJECT_NONE;
@@ -186,6 +187,8 @@ module tb_seq;
     int nch;
     int bb;
     int slot_calc;
+    int slot_first;
+    int ramp;
     bit dw;
     dw = (d.kernel == KERNEL_DW3X3);
     ch = p.calc_height;
@@ -194,7 +197,7 @@ module tb_seq;
     ck = (d.kernel == KERNEL_1X1) ? 36 : (dw ? 16 : 4);
     nch = dw ? 1 : ceil_div(d.in_channels, ck);
     bb = dw ? 288 : 1152;
-    slot_calc = p.slot_rows * (d.pool ? 2 : 1);
+    ramp = 1;
     for (int b0 = 0; b0 < ch; b0 += p.band_rows) begin
       int rb;
       rb = min2(p.band_rows, ch - b0);
@@ -209,6 +212,8 @@ module tb_seq;
           kb = min2(dw ? 16 : p.block_chans, c_hi - c0);
           for (int cc = c0; cc < c0 + kb; cc += ck) begin
             exp_seg_t e;
+            slot_calc = 0;
+            slot_first = 0;
             wgt_expected_base[blocks_expected] = d.wgt_base + (g * nch + ((cc - c_lo) / ck)) * bb;
             for (int r = 0; r < rb; r++) begin
               e.layer = d.layer;
@@ -223,7 +228,13 @@ module tb_seq;
               e.last_pass = dw || cc + ck >= d.in_channels;
               e.chunk_first = (r == 0);
               e.pslot_end = e.last_pass && r == rb - 1;
-              e.slot_end = e.last_pass && ((r % slot_calc) == slot_calc - 1 || r == rb - 1);
+              // slots of a layer start at one output row and double up to the planned size
+              if (e.last_pass && r == slot_first + slot_calc) begin
+                slot_first = r;
+                slot_calc = min2(ramp, p.slot_rows) * (d.pool ? 2 : 1);
+                ramp = min2(ramp * 2, p.slot_rows);
+              end
+              e.slot_end = e.last_pass && (r == slot_first + slot_calc - 1 || r == rb - 1);
               e.pixel = (r * cw) % ACC_PIXELS;
               e.out_chans = dw ? min2(16, d.in_channels - g * 16) : 16;
               expected.push_back(e);
@@ -272,7 +283,8 @@ module tb_seq;
   assign desc.abort_req = abort_pulse;
 
   always @(posedge clk) begin
-    abort_pulse <= (inject == INJECT_ABORT && cycle == inject_at);
+    abort_pulse <= (inject == INJECT_ABORT && cycle == inject_at)
+        || (inject == INJECT_ABORT_LATE && desc.done_valid && records == descs.size() - 1);
   end
   assign desc.cycle = 32'(cycle);
 
@@ -1022,6 +1034,12 @@ module tb_seq;
         descs.push_back(make_desc(0, KERNEL_DW3X3, 56, 56, 64, 64, 0, 0, 4'b1111, 1));
         descs.push_back(make_desc(1, KERNEL_DW3X3, 56, 56, 64, 64, 0, 0, 4'b1111, 1));
       end
+      // an abort that reaches the sequencer just after the last record is dropped
+      20: begin
+        descs.push_back(make_desc(0, KERNEL_3X3, 8, 6, 8, 16, 0, 0, 4'b1111, 0));
+        descs.push_back(make_desc(1, KERNEL_1X1, 10, 4, 8, 16, 0, 0, 4'b0000, 0));
+        inject = INJECT_ABORT_LATE;
+      end
       default: ;
     endcase
     while (exp_cause.size() < descs.size()) exp_cause.push_back(CAUSE_OK);
@@ -1031,7 +1049,11 @@ module tb_seq;
     repeat (50) @(posedge clk);
     if (records < descs.size()) fail($sformatf("only %0d records", records));
     if (expected.size() != 0) fail($sformatf("%0d segments missing", expected.size()));
-    if (inject != INJECT_NONE && flushes != 1) fail($sformatf("%0d flushes", flushes));
+    if (inject == INJECT_ABORT_LATE) begin
+      if (flushes != 0 || u_seq.desc.draining || !u_seq.desc.idle) fail("late abort not dropped");
+    end else if (inject != INJECT_NONE && flushes != 1) begin
+      fail($sformatf("%0d flushes", flushes));
+    end
     check_written();
     $display(
         "idle array cycles: lines %0d weights %0d params %0d space %0d room %0d seg %0d other %0d",

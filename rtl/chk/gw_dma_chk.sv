@@ -45,7 +45,10 @@ module gw_dma_chk
 
     input logic obuf_req_valid,
     input logic obuf_req_ready,
-    input logic [OBUF_AW-1:0] obuf_req_addr
+    input logic [OBUF_AW-1:0] obuf_req_addr,
+
+    input logic rd_burst_stuck,
+    input logic wr_range_empty
 );
 
   localparam int PAGE_BEAT_W = $clog2(PAGE_BYTES / AXI_STRB_W);
@@ -151,6 +154,10 @@ module gw_dma_chk
   assert property (rd_req_valid |-> rd_req_row_bytes != '0 && rd_req_rows != '0);
   assert property (wr_req_valid |-> wr_req_row_bytes != '0 && wr_req_rows != '0);
 
+  // every request keeps a beat to finish on, and every write range holds a beat
+  assert property (!rd_burst_stuck);
+  assert property (!wr_range_empty);
+
   // fill and buffer read handshakes
   for (genvar c = 0; c < 3; c++) begin : g_fill
     assert property (fill_valid[c] && !fill_ready[c] |=> fill_valid[c] && $stable(
@@ -212,5 +219,8 @@ bind gw_dma gw_dma_chk u_gw_dma_chk (
     .wr_req_rows(wr_req.req.rows),
     .obuf_req_valid(obuf.req_valid),
     .obuf_req_ready(obuf.req_ready),
-    .obuf_req_addr(obuf.req_addr)
+    .obuf_req_addr(obuf.req_addr),
+    .rd_burst_stuck(u_rd.u_burst.active && (u_rd.u_burst.rows_left == '0)
+        && (u_rd.u_burst.beats_left == '0)),
+    .wr_range_empty(u_wr.range_valid && !u_wr.range.marker && (u_wr.range.beats == '0))
 );

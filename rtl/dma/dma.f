@@ -4,6 +4,7 @@ gw_dma_rd_words.sv
 gw_dma_rd_align.sv
 gw_dma_rd.sv
 gw_dma_wr_src.sv
+gw_dma_wr_range.sv
 gw_dma_wr_beats.sv
 gw_dma_wr_pack.sv
 gw_dma_wr_resp.sv

@@ -24,7 +24,7 @@ package gw_dma_pkg;
   // write side
   localparam int WR_LEN_W = $clog2(WR_BURST_BEATS + 1);
   localparam int WR_OUT_W = $clog2(WR_OUTSTANDING + 1);
-  localparam int WR_DATA_DEPTH = WR_BURST_BEATS * 3 / 2;
+  localparam int WR_DATA_DEPTH = 32;
   localparam int WR_WORD_DEPTH = 8;
   localparam int WR_PACK_BYTES = 2 * WORD_BYTES;
   localparam int WR_PACK_W = $clog2(WR_PACK_BYTES);
@@ -92,6 +92,17 @@ package gw_dma_pkg;
     logic merged;
     logic skip;
   } wr_job_t;
+
+  // span of beats written by one row, or by all rows of a merged request
+  typedef struct packed {
+    logic [LAYER_W-1:0] layer;
+    logic [BEAT_AW-1:0] addr;
+    logic [BEATS_W-1:0] beats;
+    logic [LANE_W-1:0] first_lane;
+    logic [LANE_W-1:0] end_lane;
+    logic req_last;
+    logic marker;
+  } wr_range_t;
 
   typedef struct packed {
     logic [LAYER_W-1:0] layer;

@@ -47,6 +47,7 @@ module gw_dma_rd_burst
   logic [RD_LEN_W-1:0] full_len;
   logic [RD_LEN_W-1:0] len;
   logic enough;
+  logic more;
   logic final_range;
   logic slot_free;
   logic issue;
@@ -80,9 +81,13 @@ module gw_dma_rd_burst
   assign final_range = !merged || (rows_left == '0);
   assign req_last = (rows_left == '0) && (beats_left <= BEATS_W'(full_len));
 
+  // while rows are still being added the last known beat is held back, because the rows that
+  // follow can end inside it and the request must finish with a burst carrying req_last
+  assign more = (beats_left > BEATS_W'(full_len));
+
   assign squashed = squash[layer];
   assign slot_free = !ar_valid || ar_ready;
-  assign issue = active && !squashed && (beats_left != '0) && (enough || final_range) && slot_free
+  assign issue = active && !squashed && (beats_left != '0) && (more || final_range) && slot_free
       && track_ready && (outstanding < RD_OUT_W'(RD_OUTSTANDING));
 
   // request start, or a marker in place of a squashed request

@@ -34,6 +34,7 @@ module gw_dma_wr
   localparam int JOB_DEPTH = 2;
   localparam int CMD_DEPTH = 4;
   localparam int BURST_DEPTH = 4;
+  localparam int RANGE_DEPTH = 2;
 
   // requests go to the buffer reader and the beat walker alike
   wr_job_t job_in;
@@ -111,7 +112,45 @@ module gw_dma_wr
       .busy(src_busy)
   );
 
-  // bursts and beat commands
+  // byte ranges, then bursts and beat commands
+  logic range_in_valid;
+  logic range_in_ready;
+  wr_range_t range_in;
+  logic range_busy;
+
+  gw_dma_wr_range u_range (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_valid(beat_job_valid),
+      .job_ready(beat_job_ready),
+      .job(beat_job),
+      .range_valid(range_in_valid),
+      .range_ready(range_in_ready),
+      .range(range_in),
+      .busy(range_busy)
+  );
+
+  logic range_valid;
+  logic range_ready;
+  wr_range_t range;
+  logic [$clog2(RANGE_DEPTH+1)-1:0] range_count;
+
+  gw_fifo #(
+      .WIDTH($bits(wr_range_t)),
+      .DEPTH(RANGE_DEPTH)
+  ) u_range_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .in_valid(range_in_valid),
+      .in_ready(range_in_ready),
+      .in_data(range_in),
+      .out_valid(range_valid),
+      .out_ready(range_ready),
+      .out_data(range),
+      .count(range_count)
+  );
+
   logic burst_in_valid;
   logic burst_in_ready;
   wr_burst_t burst_in;
@@ -123,9 +162,9 @@ module gw_dma_wr
   gw_dma_wr_beats u_beats (
       .clk(clk),
       .rst_n(rst_n),
-      .job_valid(beat_job_valid),
-      .job_ready(beat_job_ready),
-      .job(beat_job),
+      .range_valid(range_valid),
+      .range_ready(range_ready),
+      .range(range),
       .burst_valid(burst_in_valid),
       .burst_ready(burst_in_ready),
       .burst(burst_in),
@@ -229,7 +268,6 @@ module gw_dma_wr
       .burst_valid(burst_valid),
       .burst_ready(burst_ready),
       .burst(burst),
-      .burst_filled(beat_in_valid && beat_in_ready && beat_in.last),
       .beat_valid(beat_valid),
       .beat_ready(beat_ready),
       .beat(beat),
@@ -253,8 +291,8 @@ module gw_dma_wr
       .busy(resp_busy)
   );
 
-  assign idle = (src_job_count == '0) && (beat_job_count == '0) && (cmd_count == '0)
-      && (burst_count == '0) && (beat_count == '0) && !src_busy && !beats_busy && !pack_busy
-      && !resp_busy;
+  assign idle = (src_job_count == '0) && (beat_job_count == '0) && (range_count == '0)
+      && (cmd_count == '0) && (burst_count == '0) && (beat_count == '0) && !src_busy
+      && !range_busy && !beats_busy && !pack_busy && !resp_busy;
 
 endmodule

@@ -9,7 +9,6 @@ module gw_dma_wr_resp
     input logic burst_valid,
     output logic burst_ready,
     input wr_burst_t burst,
-    input logic burst_filled,
 
     input logic beat_valid,
     output logic beat_ready,
@@ -39,32 +38,32 @@ module gw_dma_wr_resp
     output logic busy
 );
 
-  localparam int FILLED_W = $clog2(WR_DATA_DEPTH + 1);
   localparam int QUEUE_COUNT_W = $clog2(WR_QUEUE_DEPTH + 1);
 
-  logic [FILLED_W-1:0] filled;
   logic [WR_OUT_W-1:0] accepted;
   logic [WR_OUT_W-1:0] outstanding;
 
   // burst decision, in burst order
+  // an accepted request is already whole in the output buffer, so AW goes out as soon as the
+  // burst is formed and its W beats follow from the buffer
   logic squashed;
-  logic data_ready;
   logic drop;
   logic issue;
   logic decide;
   logic aw_free;
+  logic slot_free;
+  logic b_take;
   logic resp_in_ready;
   logic plan_in_ready;
   logic plan_in_valid;
   wr_resp_t resp_in;
 
   assign squashed = squash[burst.layer];
-  assign data_ready = (filled != '0);
   assign aw_free = !aw_valid || aw_ready;
-  assign drop = burst_valid && resp_in_ready && (burst.marker || squashed && data_ready
-      && plan_in_ready);
-  assign issue = burst_valid && !burst.marker && !squashed && data_ready && aw_free
-      && (outstanding < WR_OUT_W'(WR_OUTSTANDING)) && resp_in_ready && plan_in_ready;
+  assign slot_free = (outstanding < WR_OUT_W'(WR_OUTSTANDING)) || b_take;
+  assign drop = burst_valid && resp_in_ready && (burst.marker || squashed && plan_in_ready);
+  assign issue = burst_valid && !burst.marker && !squashed && aw_free
+      && slot_free && resp_in_ready && plan_in_ready;
   assign decide = drop || issue;
   assign burst_ready = decide;
   assign plan_in_valid = decide && !burst.marker;
@@ -75,14 +74,6 @@ module gw_dma_wr_resp
     resp_in.addr = burst.addr;
     resp_in.req_last = burst.req_last;
     resp_in.issued = issue;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      filled <= '0;
-    end else begin
-      filled <= filled + FILLED_W'(burst_filled) - FILLED_W'(decide && !burst.marker);
-    end
   end
 
   always_ff @(posedge clk) begin
@@ -106,6 +97,7 @@ module gw_dma_wr_resp
   logic [QUEUE_COUNT_W-1:0] plan_count;
   logic w_free;
   logic load;
+  logic aw_seen;
   logic discard;
 
   gw_fifo #(
@@ -124,9 +116,12 @@ module gw_dma_wr_resp
       .count(plan_count)
   );
 
+  // a slot freed or an AW taken in this cycle counts at once, which saves two cycles on every
+  // turn of a write slot
+  assign aw_seen = (accepted != '0) || aw_valid && aw_ready;
   assign w_free = !w_valid || w_ready;
   assign discard = plan_valid && plan_drop && beat_valid;
-  assign load = plan_valid && !plan_drop && beat_valid && (accepted != '0) && w_free;
+  assign load = plan_valid && !plan_drop && beat_valid && aw_seen && w_free;
   assign beat_ready = discard || load;
   assign plan_ready = (discard || load) && beat.last;
 
@@ -164,7 +159,6 @@ module gw_dma_wr_resp
   logic resp_ready;
   wr_resp_t resp;
   logic [QUEUE_COUNT_W-1:0] resp_count;
-  logic b_take;
   logic skip;
   logic bad;
   logic req_err;
@@ -221,7 +215,7 @@ module gw_dma_wr_resp
     end
   end
 
-  assign busy = burst_valid || (filled != '0) || aw_valid || (outstanding != '0)
+  assign busy = burst_valid || aw_valid || (outstanding != '0)
       || (plan_count != '0) || w_valid || (resp_count != '0) || done;
 
 endmodule

@@ -270,6 +270,22 @@ task automatic test_perf();
   check_memory('0);
   end_test();
 
+  start_test("perf_784_write", 105);
+  buffer.ready_percent = 100;
+  buffer.lat_min = 1;
+  buffer.lat_max = 2;
+  wr_drv.gap_percent = 0;
+  cursor = 32'h0E00_0000;
+  for (int n = 0; n < 64; n++) begin
+    add_write(make_write(0, cursor, 56, 14, 56, n * 32));
+    cursor += 56 * 14;
+  end
+  wait_done(400000);
+  w_util = real'(mem.w_beats) / real'(mem.last_w - mem.first_w + 1);
+  $display("  W utilization %0.1f%% over %0d beats", 100.0 * w_util, mem.w_beats);
+  check_memory('0);
+  end_test();
+
   start_test("perf_slot_write", 104);
   buffer.ready_percent = 100;
   buffer.lat_min = 1;
@@ -332,5 +348,146 @@ task automatic test_page_rows();
     add_read(make_read(client_e'(n % 3), 0, 32'h1002_0FFF + n * 4096, 3, 3, 3, 100 + n * 4));
   end
   wait_done(50000);
+  end_test();
+
+  // merged rows that end inside a beat already sent with a page or burst limit
+  start_test("page_rows_tail", 122);
+  rd_drv.gap_percent = 0;
+  for (int k = 1; k <= 24; k++) begin
+    for (int bytes = 1; bytes <= 5; bytes++) begin
+      add_read(make_read(client_e'(k % 3), 0, 32'h1100_0000 + (k * 8 + bytes) * 4096 - k, bytes,
+                         rand_range(1, 8), bytes, (k * 8 + bytes) * 4));
+    end
+  end
+  for (int rows = 120; rows <= 136; rows++) begin
+    add_read(make_read(CLIENT_ACT, 0, 32'h1200_0000 + rows * 4096, 4, rows, 4, 0));
+    add_read(make_read(CLIENT_WGT, 0, 32'h1300_0000 + rows * 4096 + 3, 3, rows, 3, 0));
+  end
+  wait_done(100000);
+  end_test();
+
+  // pitched input rows gathered across channel planes
+  start_test("pitched_rows", 123);
+  rd_drv.gap_percent = 0;
+  for (int r = 0; r < 9; r++) begin
+    add_read(make_read(CLIENT_ACT, 0, 32'h1000_C682 + r * 38, 11, 19, 342, r * 19));
+  end
+  add_read(make_read(CLIENT_ACT, 0, 32'h1000_C682, 11, 9, 38, 200));
+  for (int c = 0; c < 19; c++) begin
+    add_read(make_read(CLIENT_ACT, 0, 32'h1000_C682 + c * 342, 11, 9, 38, 300 + c * 9));
+  end
+  wait_done(100000);
+  end_test();
+endtask
+
+// merged writes whose length is rows times row bytes, near and across 4 KiB boundaries
+task automatic test_write_ranges();
+  int unsigned row_counts[$] = '{1, 2, 3, 7, 8, 9, 15, 16, 17, 255, 256, 511, 513, 1023};
+  longint unsigned cursor;
+  start_test("write_ranges", 131);
+  wr_drv.gap_percent = 0;
+  cursor = 32'h0D00_0000;
+  foreach (row_counts[i]) begin
+    int unsigned bytes;
+    bytes = (row_counts[i] > 100) ? rand_range(1, 5) : rand_range(1, 70);
+    add_write(make_write(LAYER_W'(i), cursor + 4096 - rand_range(0, 40), bytes, row_counts[i],
+                         bytes, $urandom));
+    cursor += 4096 * (2 + row_counts[i] * bytes / 4096);
+  end
+  for (int n = 0; n < 40; n++) begin
+    add_write(make_write(0, cursor + 4096 - 2, 4, 3, 4, n * 4));
+    add_write(make_write(0, cursor + 8192, 4, 3, 4, n * 4 + 1));
+    cursor += 3 * 4096;
+  end
+  wait_done(200000);
+  check_memory('0);
+  end_test();
+endtask
+
+
+// reads of a 1x1 layer over a pitched 11x9 input with 19 channels, as issued by gw_seq
+task automatic test_pitched_layer();
+  start_test("pitched_layer", 124);
+  add_read(make_read(CLIENT_PARAM, 6, 32'h1000_e951, 256, 1, 256, 0));
+  add_read(make_read(CLIENT_WGT, 6, 32'h1000_dfbe, 1152, 1, 1152, 549));
+  add_read(make_read(CLIENT_PARAM, 6, 32'h1000_ea51, 256, 1, 256, 8));
+  add_read(make_read(CLIENT_WGT, 6, 32'h1000_e43e, 1152, 1, 1152, 585));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_c682, 11, 1, 38, 456));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_c7d8, 11, 1, 38, 465));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_c92e, 11, 1, 38, 474));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_ca84, 11, 1, 38, 483));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_cbda, 11, 1, 38, 492));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_cd30, 11, 1, 38, 501));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_ce86, 11, 1, 38, 510));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_cfdc, 11, 1, 38, 519));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d132, 11, 1, 38, 528));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d288, 11, 1, 38, 537));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d3de, 11, 1, 38, 546));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d534, 11, 1, 38, 555));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d68a, 11, 1, 38, 564));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d7e0, 11, 1, 38, 573));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d936, 11, 1, 38, 582));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_da8c, 11, 1, 38, 591));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_dbe2, 11, 1, 38, 600));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_dd38, 11, 1, 38, 609));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_de8e, 11, 1, 38, 618));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_c6a8, 11, 2, 38, 457));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_c7fe, 11, 2, 38, 466));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_c954, 11, 2, 38, 475));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_caaa, 11, 2, 38, 484));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_cc00, 11, 2, 38, 493));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_cd56, 11, 2, 38, 502));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_ceac, 11, 2, 38, 511));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d002, 11, 2, 38, 520));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d158, 11, 2, 38, 529));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d2ae, 11, 2, 38, 538));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d404, 11, 2, 38, 547));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d55a, 11, 2, 38, 556));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d6b0, 11, 2, 38, 565));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d806, 11, 2, 38, 574));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d95c, 11, 2, 38, 583));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_dab2, 11, 2, 38, 592));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_dc08, 11, 2, 38, 601));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_dd5e, 11, 2, 38, 610));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_deb4, 11, 2, 38, 619));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_c6f4, 11, 4, 38, 459));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_c84a, 11, 4, 38, 468));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_c9a0, 11, 4, 38, 477));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_caf6, 11, 4, 38, 486));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_cc4c, 11, 4, 38, 495));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_cda2, 11, 4, 38, 504));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_cef8, 11, 4, 38, 513));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d04e, 11, 4, 38, 522));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d1a4, 11, 4, 38, 531));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d2fa, 11, 4, 38, 540));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d450, 11, 4, 38, 549));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d5a6, 11, 4, 38, 558));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d6fc, 11, 4, 38, 567));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d852, 11, 4, 38, 576));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d9a8, 11, 4, 38, 585));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_dafe, 11, 4, 38, 594));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_dc54, 11, 4, 38, 603));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_ddaa, 11, 4, 38, 612));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_df00, 11, 4, 38, 621));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_c78c, 11, 2, 38, 463));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_c8e2, 11, 2, 38, 472));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_ca38, 11, 2, 38, 481));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_cb8e, 11, 2, 38, 490));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_cce4, 11, 2, 38, 499));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_ce3a, 11, 2, 38, 508));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_cf90, 11, 2, 38, 517));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d0e6, 11, 2, 38, 526));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d23c, 11, 2, 38, 535));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d392, 11, 2, 38, 544));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d4e8, 11, 2, 38, 553));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d63e, 11, 2, 38, 562));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d794, 11, 2, 38, 571));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_d8ea, 11, 2, 38, 580));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_da40, 11, 2, 38, 589));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_db96, 11, 2, 38, 598));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_dcec, 11, 2, 38, 607));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_de42, 11, 2, 38, 616));
+  add_read(make_read(CLIENT_ACT, 6, 32'h1000_df98, 11, 2, 38, 625));
+  wait_done(100000);
   end_test();
 endtask

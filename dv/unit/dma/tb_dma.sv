@@ -440,6 +440,8 @@ module tb_dma;
     errors = 0;
 
     test_page_rows();
+    test_write_ranges();
+    test_pitched_layer();
     test_idle();
     test_realign();
     test_merge_split();

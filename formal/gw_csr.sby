@@ -1,0 +1,25 @@
+[tasks]
+order
+registers
+
+[options]
+order: mode bmc
+order: depth 26
+registers: mode bmc
+registers: depth 20
+
+[engines]
+order: smtbmc yices
+registers: smtbmc yices
+
+[script]
+registers: read_slang -DFORMAL -DGW_FV_APB_READS -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f rtl/csr/gw_csr.sv formal/gw_csr_check_fv.sv formal/gw_csr_fv.sv --top gw_csr_fv
+order: read_slang -DFORMAL -DGW_FV_NARROW -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f rtl/csr/gw_csr.sv formal/gw_csr_check_fv.sv formal/gw_csr_fv.sv --top gw_csr_fv
+prep -flatten -top gw_csr_fv
+memory_map
+opt -fast
+
+[files]
+rtl ../rtl
+formal/gw_csr_fv.sv gw_csr_fv.sv
+formal/gw_csr_check_fv.sv gw_csr_check_fv.sv

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Draw and run one-line RTL mutants.
 
-draw: picks lines with shuf, half in control logic, and appends rows to
-      mutants.tsv. Rows already in the table are kept as they are.
+draw: picks lines with shuf, an even share per unit and half in control
+      logic, and appends rows to mutants.tsv. Rows already in the table are
+      kept as they are.
 run:  applies each row to a copy of the tree and runs the row's test.
 """
 
@@ -70,15 +71,16 @@ def mutate(text):
 
 
 def candidates():
-    pools = {"control": [], "data": []}
+    pools = {}
     for unit in UNIT_TESTS:
+        pools[unit] = {"control": [], "data": []}
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
             rel = path.relative_to(ROOT).as_posix()
             for number, text in enumerate(path.read_text().splitlines(), 1):
                 if SKIP.match(text) or not mutate(text):
                     continue
                 kind = "control" if CONTROL.search(text) else "data"
-                pools[kind].append(f"{unit}\t{rel}\t{number}")
+                pools[unit][kind].append(f"{unit}\t{rel}\t{number}")
     return pools
 
 
@@ -110,28 +112,50 @@ def save(rows):
         writer.writerows(rows)
 
 
+def quotas(count):
+    """Rows per unit and kind: an even share per unit, half of them control."""
+    units = list(UNIT_TESTS)
+    share = [count // len(units)] * len(units)
+    for index in range(count - sum(share)):
+        share[index] += 1
+    plan = {}
+    control_left = count // 2
+    for index, unit in enumerate(units):
+        control = min(share[index] - share[index] // 2 if index % 2 else share[index] // 2,
+                      control_left)
+        control_left -= control
+        plan[unit] = {"control": control, "data": share[index] - control}
+    return plan
+
+
 def draw(args):
     rows = load()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     pools = candidates()
-    for kind in ("control", "data"):
-        pool = [entry for entry in pools[kind] if tuple(entry.split("\t")[1:]) not in taken]
-        for entry in shuf(pool, args.count // 2, f"{args.seed}-{kind}"):
-            unit, rel, number = entry.split("\t")
-            text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
-            old, new = mutate(text)
-            rows.append({
-                "id": f"M{next_id:02d}",
-                "unit": unit,
-                "kind": kind,
-                "file": rel,
-                "line": number,
-                "old": text.strip(),
-                "new": text.replace(old, new, 1).strip(),
-                "test": UNIT_TESTS[unit],
-            })
-            next_id += 1
+    for unit, wanted in quotas(args.count).items():
+        for kind in ("control", "data"):
+            other = "data" if kind == "control" else "control"
+            pool = [e for e in pools[unit][kind] if tuple(e.split("\t")[1:]) not in taken]
+            if len(pool) < wanted[kind]:
+                pool += [e for e in pools[unit][other] if tuple(e.split("\t")[1:]) not in taken]
+            for entry in shuf(pool, wanted[kind], f"{args.seed}-{unit}-{kind}"):
+                unit_name, rel, number = entry.split("\t")
+                taken.add((rel, number))
+                text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
+                old, new = mutate(text)
+                kind_seen = "control" if CONTROL.search(text) else "data"
+                rows.append({
+                    "id": f"M{next_id:02d}",
+                    "unit": unit_name,
+                    "kind": kind_seen,
+                    "file": rel,
+                    "line": number,
+                    "old": text.strip(),
+                    "new": text.replace(old, new, 1).strip(),
+                    "test": UNIT_TESTS[unit_name],
+                })
+                next_id += 1
     save(rows)
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
 

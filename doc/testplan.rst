@@ -8,8 +8,8 @@ each case file, or, for the directed tests, from the testbench itself on
 layers whose outputs follow from the parameter records alone. Every run starts
 from a random initial state with assertions on and the bound checkers
 compiled in. The testbench, its checks and the stimulus format are described
-in the testbench document. Unit testbenches and formal proofs are planned
-separately for the units that carry them.
+in the testbench document. Unit testbenches, formal proofs and mutants are
+described below.
 
 A case passes when every expected record matched, every expected output byte
 was written exactly once with its value, no byte outside the outputs changed,
@@ -185,3 +185,67 @@ A case that fails stays in the suite and is listed in
 ``dv/known_failures.txt`` with its reason until it passes. The runner reports
 such a case as XFAIL and does not fail the run for it, and reports a listed
 case that passes as XPASS so that the line can be removed.
+
+Unit testbenches
+----------------
+
+Each unit testbench is self-checking against a model written in the
+testbench, runs on fixed seeds with assertions on, and is a make target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - What it covers
+   * - ``unit-csr``
+     - register reset values, every push check code, slot exhaustion, record
+       FIFO, interrupts, abort with and without pending layers, reset during a
+       push
+   * - ``unit-dma``
+     - realignment for every base offset, dense and pitched rows, row
+       merging, 4 KiB splits, outstanding limits, write strobes, squash in a
+       write burst, SLVERR and DECERR, short rows on page boundaries, write
+       throughput
+   * - ``unit-act_buf``
+     - windows in all modes and strides, padding on every side, partial
+       chunks, widths 1 to 512, flush and reset with segments in flight, beat
+       rate
+   * - ``unit-datapath``
+     - weight store, multiple generators and shift-add array against the
+       weight formula, illegal codes, maximum-magnitude and cancelling terms
+   * - ``unit-acc_buf``
+     - 1, 2, 3, odd and up to 1,024 pixels, 1 to 5 passes, random gaps,
+       bypass, accumulators at the 32-bit bound
+   * - ``unit-post``
+     - requant, rounding ties, shifts 0 and 31, clamp, saturation count,
+       pooling, partial channel counts, buffer read-back
+   * - ``unit-seq``
+     - planner, segment fields, store addressing, hazard order, error and
+       abort sequencing, with the other units modelled
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on two harnesses that build a legal
+environment from free inputs. The gw_dma harness proves that every R beat
+belongs to an outstanding burst, that the outstanding counts stay within 16
+reads and 8 writes, that the bursts of a request add up to its beats, that
+WLAST and the strobed byte count match each request, and that no burst crosses
+4 KiB. The gw_csr harness proves that records come in push order, one per
+accepted descriptor, with PENDING plus RECORDS never above eight. The depths
+are stated in the sby files and in the README. Each property also runs as a
+concurrent assertion in a Verilator simulation of its harness.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn with ``shuf`` as an
+even share per unit with half of them in control logic, and each fault taken
+from a fixed list of operators. ``make mutants`` applies each row to a copy of
+the tree, checks that it builds, and runs the row's test. A failing test or a
+fired watchdog kills the mutant. A build error or a wall-clock time-out does
+not. Rows leave the table only when they do not build or their line is gone,
+and later draws only add rows. Waived survivors are listed in
+``dv/mutants/waived.txt`` with their reasons.
+

@@ -8,6 +8,7 @@ UNIT_TESTS += unit-acc_buf
 .PHONY: unit-acc_buf
 
 unit-acc_buf:
+	mkdir -p $(ACC_BUF_BUILD)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs 4 \
 	  --Mdir $(ACC_BUF_BUILD) --top-module tb_acc_buf -o tb_acc_buf \
 	  -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/if/if.f -F $(ROOT)/rtl/lib/lib.f \

@@ -8,6 +8,7 @@ UNIT_TESTS += unit-post
 .PHONY: unit-post
 
 unit-post:
+	mkdir -p $(POST_BUILD)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs 4 \
 	  --Mdir $(POST_BUILD) --top-module tb_post -o tb_post \
 	  -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/if/if.f -F $(ROOT)/rtl/lib/lib.f \

@@ -245,7 +245,8 @@ even share per unit with half of them in control logic, and each fault taken
 from a fixed list of operators. ``make mutants`` applies each row to a copy of
 the tree, checks that it builds, and runs the row's test. A failing test or a
 fired watchdog kills the mutant. A build error or a wall-clock time-out does
-not. Rows leave the table only when they do not build or their line is gone,
-and later draws only add rows. Waived survivors are listed in
+not. Rows leave the table only when they do not build or their line is gone.
+They are then kept in ``dv/mutants/dropped.tsv`` with the reason, and later
+draws, which only add rows, never take their lines again. Waived survivors are listed in
 ``dv/mutants/waived.txt`` with their reasons.
 

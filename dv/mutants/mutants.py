@@ -19,6 +19,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
+DROPPED = Path(__file__).with_name("dropped.tsv")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 UNIT_TESTS = {
@@ -112,9 +113,9 @@ def save(rows):
         writer.writerows(rows)
 
 
-def quotas(count):
+def quotas(count, only=""):
     """Rows per unit and kind: an even share per unit, half of them control."""
-    units = list(UNIT_TESTS)
+    units = [unit for unit in UNIT_TESTS if not only or unit in only.split(",")]
     share = [count // len(units)] * len(units)
     for index in range(count - sum(share)):
         share[index] += 1
@@ -130,10 +131,14 @@ def quotas(count):
 
 def draw(args):
     rows = load()
-    taken = {(row["file"], row["line"]) for row in rows}
-    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    dropped = []
+    if DROPPED.exists():
+        with DROPPED.open() as handle:
+            dropped = list(csv.DictReader(handle, delimiter="\t"))
+    taken = {(row["file"], row["line"]) for row in rows + dropped}
+    next_id = max((int(row["id"][1:]) for row in rows + dropped), default=0) + 1
     pools = candidates()
-    for unit, wanted in quotas(args.count).items():
+    for unit, wanted in quotas(args.count, args.units).items():
         for kind in ("control", "data"):
             other = "data" if kind == "control" else "control"
             pool = [e for e in pools[unit][kind] if tuple(e.split("\t")[1:]) not in taken]
@@ -235,6 +240,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="grasswren")
+    draw_parser.add_argument("--units", default="")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--timeout", type=int, default=1800)

@@ -80,12 +80,12 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Measure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Array utilization, 3×3 stride 1, 56×56, 64 → 64 | ≥ 90% | 96.3% | `make perf` (`perf_conv3x3_56x56`) |
-| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 67.5% | `make perf` (`perf_dw_56x56`) |
+| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 66.7% | `make perf` (`perf_dw_56x56`) |
 | Gap, two independent 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_back_to_back`) |
 | Gap, chained 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_chain_56x56`) |
-| Gap, two depthwise 56×56 layers | ≤ 64 cycles | DWGAP | `make perf` (`perf_dw_back_to_back`) |
-| Gap, two 1×1 14×14 layers of eight groups | ≤ 64 cycles | PGAP | `make perf` (`perf_param_gap_1x1`) |
-| Gap, reader of a tensor written by two layers | ≤ 64 cycles | CGAP | `make perf` (`perf_concat_gap`) |
+| Gap, two depthwise 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_dw_back_to_back`) |
+| Gap, two 1×1 14×14 layers of eight groups | ≤ 64 cycles | 0 | `make perf` (`perf_param_gap_1x1`) |
+| Gap, reader of a tensor written by two layers | ≤ 64 cycles | 3,637 | `make perf` (`perf_concat_gap`) |
 | Accuracy, 40 layers against onnxruntime float Conv, within 1 LSB | ≥ 99.5% | 100% (71,960 outputs) | `make accuracy` |
 | RTL line coverage, top-level cases | ≥ 90% | LINECOV | `make coverage` |
 | RTL branch coverage, top-level cases | ≥ 90% | BRANCHCOV | `make coverage` |
@@ -106,4 +106,38 @@ Icarus.
 
 ## Known issues
 
-KNOWN
+Each line is a missed target, a failing test kept in the suite, a feature not
+yet built, or a weakness found by review. Failing cases are also listed in
+`dv/known_failures.txt`, so they run in every `make test` without failing it.
+
+- Depthwise 3×3 56×56 with 64 channels keeps the array 66.7% busy against the
+  80% target (`perf_dw_56x56`). Output writes limit it: a write request is one
+  channel of one output slot, 448 to 784 bytes, and eight outstanding write
+  bursts cannot cover 300 cycles of response latency at that size. Ramped
+  output slots and AW issue ahead of the W data were tried and moved it by
+  about one point. Longer requests, or tapered read runs and slots at the end
+  of the layer, are the next steps.
+- A layer that reads a tensor assembled by several earlier layers waits until
+  the last of them completes, because the row watermarks apply only to an
+  exact chain (`perf_concat_gap`, 3,637 cycles against 64).
+- Cover points: 115 of 120 covergroup bins are hit. Widths 64 to 511, C = 1
+  and 64-beat write bursts are not reached by the current cases, and two
+  crosses of 1×1 with padding can never be hit because such pushes are
+  refused. Verilator ignores `binsof`, so the unreachable bins cannot be
+  excluded in the covergroup.
+- The formal proofs are bounded at shallow depths (10 to 12 steps for the DMA,
+  20 and 26 for completion order). They do not reach a write request's
+  completion or a two-row read request, which the Verilator runs cover.
+- No test yet pushes a descriptor as early as the block allows after an error
+  is cleared with the maximum reads and writes outstanding.
+- `make synth`, `make pnr`, timing at 480 MHz and the gate-level check have not
+  been run. The likely critical paths are the act store's bank arbitration over
+  48 readers, the 48-way beat-issue decision, the DMA write packer's rotate
+  and the pool merge in gw_post.
+- The DMA W queue (32 beats) and gw_post's eight parameter groups (about
+  10,400 bits) are flops rather than RAMs.
+- With `GW_LANES` below 16 a depthwise weight block is not a whole number of
+  store words, so reduced layout configurations cannot run depthwise layers.
+- One mutant is waived (`dv/mutants/waived.txt`): the reset value of the
+  push-check done strobe, which is never read in the first cycle after reset.
+

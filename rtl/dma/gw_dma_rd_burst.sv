@@ -99,7 +99,7 @@ module gw_dma_rd_burst
   assign track_valid = issue || marker;
   always_comb begin
     track = '0;
-    track.layer = marker && !active ? req.layer : layer;
+    track.layer = active ? layer : req.layer;
     track.addr = cur_beat;
     track.req_last = marker || req_last;
     track.marker = marker;

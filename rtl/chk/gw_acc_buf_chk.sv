@@ -98,6 +98,18 @@ module gw_acc_buf_chk
   assert property (acc_valid == $past(lane_valid && lane_tag.last_pass, LATENCY));
   assert property (acc_valid |-> acc_tag == $past(lane_tag, LATENCY));
 
+  // quiet in reset once its first edge has passed
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= !rst_n;
+  end
+
+  assert property (disable iff (1'b0) !rst_n && reset_held |-> !acc_valid);
+
+  // no store access while reset is held
+  assert property (disable iff (1'b0) !rst_n && reset_held |-> !rd_en && !wr_en);
+
   // port and write buffer
   assert property (!(rd_en && wr_en));
   assert property (rd_en |=> !rd_en);

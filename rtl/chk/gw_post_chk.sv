@@ -26,6 +26,8 @@ module gw_post_chk
     input logic post_write,
 
     input logic pslot_loaded,
+    input logic pslot_released,
+    input logic slot_done,
     input logic sat_valid,
     input logic [OUT_CH_W-1:0] sat_count
 );
@@ -158,6 +160,17 @@ module gw_post_chk
   assert property (flushed == '0 |-> sat_valid == $past(acc_valid, SAT_LATENCY));
   assert property (sat_valid |-> sat_count <= $past(acc_tag.out_chans, SAT_LATENCY));
 
+  // quiet in reset once its first edge has passed, and nothing from a flushed beat
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= !rst_n;
+  end
+
+  assert property (disable iff (1'b0) !rst_n && reset_held |-> !sat_valid && !pslot_released
+                   && !slot_done && !pslot_loaded && !rsp_valid);
+  assert property (disable iff (!rst_n) flushed[0] |-> !sat_valid && !pslot_released && !slot_done);
+
 endmodule
 
 bind gw_post gw_post_chk u_gw_post_chk (
@@ -179,6 +192,8 @@ bind gw_post gw_post_chk u_gw_post_chk (
     .post_read(u_obuf.post_read),
     .post_write(u_obuf.wr_valid),
     .pslot_loaded(ctl.pslot_loaded),
+    .pslot_released(ctl.pslot_released),
+    .slot_done(ctl.slot_done),
     .sat_valid(ctl.sat_valid),
     .sat_count(ctl.sat_count)
 );

@@ -28,6 +28,7 @@ module gw_wgt_chk
     input logic mult_valid,
     input logic mult_wset,
     input logic block_loaded,
+    input logic block_bad,
     input logic [LAYER_W-1:0] block_layer
 );
 
@@ -98,6 +99,10 @@ module gw_wgt_chk
   assert property (block_loaded && layer_seen |->
       block_layer == last_layer || block_layer == last_layer + 1'b1);
 
+  // block status changes only with its pulse
+  assert property (!block_loaded && $past(rst_n && !flush) |-> $stable(block_bad));
+  assert property (!block_loaded && $past(rst_n && !flush) |-> $stable(block_layer));
+
 endmodule
 
 bind gw_wgt gw_wgt_chk #(
@@ -128,5 +133,6 @@ bind gw_wgt gw_wgt_chk #(
     .mult_valid(mult.valid),
     .mult_wset(mult.tag.wset),
     .block_loaded(ctl.block_loaded),
+    .block_bad(ctl.block_bad),
     .block_layer(ctl.block_layer)
 );

@@ -101,7 +101,8 @@ module tb_acc_buf;
     end
   endtask
 
-  task automatic run_band(int pixels, int passes, int gap_percent, int gap_max, sums_e mode);
+  task automatic run_band(int pixels, int passes, int gap_percent, int gap_max, sums_e mode,
+                          int stop = -1);
     logic [LANES-1:0] negative[];
     beat_tag_t tag;
     pixel_t sum;
@@ -109,6 +110,7 @@ module tb_acc_buf;
     for (int p = 0; p < pixels; p++) negative[p] = LANES'({$urandom, $urandom});
     for (int pass = 0; pass < passes; pass++) begin
       for (int p = 0; p < pixels; p++) begin
+        if (pass * pixels + p == stop) return;
         if ($urandom_range(1, 100) <= gap_percent) idle($urandom_range(1, gap_max));
         tag = beat_tag_t'($bits(beat_tag_t)'({$urandom, $urandom}));
         tag.first_pass = (pass == 0);
@@ -137,6 +139,53 @@ module tb_acc_buf;
       tail_reads += int'(u_dut.c_valid && u_dut.c_tail && !u_dut.c_tag.first_pass);
       result_bypass += int'(u_dut.c_valid && u_dut.c_sel_result && !u_dut.c_tag.first_pass);
       build_bypass += int'(u_dut.c_valid && u_dut.c_sel_build && !u_dut.c_tag.first_pass);
+    end
+  end
+
+  // reset in the middle of a band, with the next band starting in the first cycle after it
+  int resets = 0;
+
+  task automatic reset_in_band();
+    int pixels = $urandom_range(1, 64);
+    int passes = $urandom_range(2, 5);
+    int hold = $urandom_range(1, 3);
+    int next_pixels = $urandom_range(1, ACC_PIXELS);
+    int next_passes = $urandom_range(1, 5);
+    sums_e next_mode = sums_e'($urandom_range(0, 2));
+    longint reset_cycle;
+    expect_t kept[$];
+    run_band(pixels, passes, 20, 2, SUMS_WIDE, $urandom_range(1, pixels * passes - 1));
+    repeat ($urandom_range(0, 2)) idle(1);
+
+    @(posedge clk);
+    lane.valid <= 1'b0;
+    rst_n <= 1'b0;
+    reset_cycle = cycle + 1;
+
+    // the monitor skips the edge that samples the reset, so an output due there is dropped too
+    foreach (model.pending[i]) begin
+      if (model.pending[i].cycle + LATENCY < reset_cycle) kept.push_back(model.pending[i]);
+    end
+    model.pending = kept;
+    repeat (hold - 1) @(posedge clk);
+    fork
+      begin
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join_none
+    resets++;
+    run_band(next_pixels, next_passes, 0, 1, next_mode);
+  endtask
+
+  bit reset_held = 0;
+
+  always @(posedge clk) reset_held <= !rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n && reset_held && acc.valid) begin
+      $display("ERROR: output valid during reset at cycle %0d", cycle);
+      errors++;
     end
   end
 
@@ -200,6 +249,7 @@ module tb_acc_buf;
       passes = $urandom_range(1, 5);
       run_band(pixels, passes, $urandom_range(0, 2) * 20, $urandom_range(1, 4),
                sums_e'($urandom_range(0, 2)));
+      if (band % 20 == 10) reset_in_band();
     end
 
     idle(LATENCY + 4);
@@ -207,9 +257,10 @@ module tb_acc_buf;
       $display("ERROR: %0d outputs missing", model.pending.size());
       errors++;
     end
-    $display("cover held_writes %0d tail_reads %0d result_bypass %0d build_bypass %0d",
-             held_writes, tail_reads, result_bypass, build_bypass);
-    if (held_writes == 0 || tail_reads == 0 || result_bypass == 0 || build_bypass == 0) begin
+    $display("cover held_writes %0d tail_reads %0d result_bypass %0d build_bypass %0d resets %0d",
+             held_writes, tail_reads, result_bypass, build_bypass, resets);
+    if (held_writes == 0 || tail_reads == 0 || result_bypass == 0 || build_bypass == 0
+        || resets == 0) begin
       $display("ERROR: a design corner was not reached");
       errors++;
     end

@@ -393,9 +393,17 @@ module tb_post;
   endfunction
 
   // control outputs
+  bit reset_held = 0;
+
+  always @(posedge clk) reset_held <= !rst_n;
+
   always @(posedge clk) begin
     load_t load;
     sat_t  sat;
+    if (!rst_n && reset_held && (ctl.sat_valid || ctl.pslot_released || ctl.slot_done
+        || ctl.pslot_loaded || obuf.rsp_valid)) begin
+      fail("output valid during reset");
+    end
     if (rst_n) begin
       if (ctl.pslot_loaded) begin
         if (load_queue.size() == 0) begin
@@ -534,6 +542,71 @@ module tb_post;
     previous_lanes = out_chans;
   endtask
 
+  // beats of the next slot cut by a flush or a reset, with the last one still at the end of the
+  // requant pipeline, and the slots loaded again from the first cycle after the cut
+  task automatic cut_traffic(int batch, logic by_reset);
+    beat_tag_t tag;
+    logic [LANES-1:0][ACC_W-1:0] values;
+    int y;
+    bit sat;
+    int count;
+    int slot = (2 * batch) % PSLOTS;
+    int beats = $urandom_range(7, 12);
+    int gap = $urandom_range(0, 3);
+    int out_chans = $urandom_range(1, LANES);
+    logic [LAYER_W-1:0] layer = LAYER_W'(batch);
+    int kept;
+
+    queue_region(previous_base, previous_words, previous_lanes);
+    read_words(100);
+    while (read_queue.size() != 0) @(posedge clk);
+    previous_words = 0;
+
+    // a beat reaches sat_valid seven edges after it is taken, and the monitor skips the edge
+    // that samples the reset
+    kept = beats + gap - (by_reset ? 7 : 6);
+    for (int ox = 0; ox < beats; ox++) begin
+      tag = beat_tag_t'($bits(beat_tag_t)'({$urandom, $urandom}));
+      tag.layer = layer;
+      tag.pslot = PSLOT_W'(slot);
+      tag.out_addr = OBUF_LAW'(region_base);
+      tag.out_col = MAP_W'(ox);
+      tag.out_chans = OUT_CH_W'(out_chans);
+      tag.pool = 1'b0;
+      tag.row_end = (ox == beats - 1);
+      tag.slot_end = tag.row_end;
+      tag.pslot_end = tag.row_end;
+      count = 0;
+      for (int l = 0; l < LANES; l++) begin
+        values[l] = make_acc(slot_rec[slot][l]);
+        requant(slot_rec[slot][l], values[l], y, sat);
+        if (l < out_chans && sat) count++;
+      end
+      if (ox < kept) sat_queue.push_back('{OUT_CH_W'(count), layer});
+      @(posedge clk);
+      acc.valid <= 1'b1;
+      acc.acc   <= values;
+      acc.tag   <= tag;
+    end
+    @(posedge clk);
+    acc.valid <= 1'b0;
+    repeat (gap) @(posedge clk);
+
+    if (by_reset) begin
+      rst_n <= 1'b0;
+      repeat ($urandom_range(1, 3)) @(posedge clk);
+      rst_n <= 1'b1;
+      coverage["reset_cut"]++;
+    end else begin
+      ctl.flush <= 1'b1;
+      repeat ($urandom_range(1, 2)) @(posedge clk);
+      ctl.flush <= 1'b0;
+      coverage["flush_cut"]++;
+    end
+    load_slot(slot, layer, 0);
+    load_slot(slot + 1, layer, 0);
+  endtask
+
   initial begin
     string required[] = '{
         "tie_positive",
@@ -554,7 +627,9 @@ module tb_post;
         "width_33",
         "width_512",
         "width_62",
-        "width_66"
+        "width_66",
+        "reset_cut",
+        "flush_cut"
     };
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -589,7 +664,10 @@ module tb_post;
 
     load_slot(0, '0, 0);
     load_slot(1, '0, 0);
-    for (int batch = 0; batch < BATCHES; batch++) run_batch(batch);
+    for (int batch = 0; batch < BATCHES; batch++) begin
+      if (batch % 10 == 5) cut_traffic(batch, batch % 20 == 5);
+      run_batch(batch);
+    end
 
     repeat (20) @(posedge clk);
     if (load_queue.size() != 0) fail("pslot_loaded missing");

@@ -54,7 +54,8 @@ module tb_seq;
     INJECT_PARAM,
     INJECT_ABORT,
     INJECT_WRITE,
-    INJECT_ABORT_LATE
+    INJECT_ABORT_LATE,
+    INJECT_PARAM_LANE
   } inject_e;
 
   inject_e inject = INJECT_NONE;
@@ -64,6 +65,7 @@ module tb_seq;
   int inject2_layer = 0;
   int inject2_at = 0;
   bit hold_last = 0;
+  bit bad_unused = 0;
   cause_e exp_cause[$];
   int flushes = 0;
 
@@ -495,6 +497,7 @@ module tb_seq;
   int param_requests = 0;
   int param_loaded = 0;
   int param_base_seen[int];
+  int unused_marked = 0;
 
   always @(posedge clk) begin
     post_ctl.pslot_loaded <= 1'b0;
@@ -505,12 +508,34 @@ module tb_seq;
       param_requests++;
     end
     if (fill_param.valid && fill_param.req_end) begin
+      desc_t d;
+      int group;
+      int used;
+      logic [LANES-1:0] bad;
+      d = descs[find_desc(fill_param.layer, 0)];
+      group = (param_base_seen[param_loaded] - d.param_base) / PARAM_GROUP_BYTES;
+      used = (d.kernel == KERNEL_DW3X3) ? min2(16, d.in_channels - group * 16) : 16;
+      bad = '0;
       post_ctl.pslot_loaded <= 1'b1;
       post_ctl.pslot_layer  <= fill_param.layer;
       if (inject == INJECT_PARAM && fill_param.layer == inject_layer && !param_bad_done) begin
-        post_ctl.pslot_bad <= 16'h8000;
+        bad = 16'h8000;
         param_bad_done = 1;
       end
+
+      // malformed records past C in a partial depthwise group must be ignored
+      if (bad_unused && used < 16) begin
+        for (int l = used; l < 16; l++) bad[l] = 1'b1;
+        unused_marked++;
+      end
+
+      // the highest real channel of a partial group is checked
+      if (inject == INJECT_PARAM_LANE && fill_param.layer == inject_layer && used < 16 &&
+          !param_bad_done) begin
+        bad[used-1] = 1'b1;
+        param_bad_done = 1;
+      end
+      post_ctl.pslot_bad <= bad;
       param_loaded++;
     end
   end
@@ -1040,6 +1065,19 @@ module tb_seq;
         descs.push_back(make_desc(1, KERNEL_1X1, 10, 4, 8, 16, 0, 0, 4'b0000, 0));
         inject = INJECT_ABORT_LATE;
       end
+
+      // partial depthwise groups with bad records past C, then one on a real channel
+      21, 22: begin
+        descs.push_back(make_desc(0, KERNEL_DW3X3, 30, 12, 37, 37, 0, 0, 4'b1111, 0));
+        descs.push_back(make_desc(1, KERNEL_DW3X3, 26, 10, 20, 20, 0, 1, 4'b1111, 0));
+        bad_unused = 1;
+        if (test == 22) begin
+          hold_last = 1;
+          inject = INJECT_PARAM_LANE;
+          inject_layer = 0;
+          exp_cause = '{CAUSE_PARAM, CAUSE_OK};
+        end
+      end
       default: ;
     endcase
     while (exp_cause.size() < descs.size()) exp_cause.push_back(CAUSE_OK);
@@ -1055,6 +1093,7 @@ module tb_seq;
       fail($sformatf("%0d flushes", flushes));
     end
     check_written();
+    if (bad_unused && unused_marked == 0) fail("no partial depthwise group loaded");
     $display(
         "idle array cycles: lines %0d weights %0d params %0d space %0d room %0d seg %0d other %0d",
         stall_ready, stall_weights, stall_params, stall_space, stall_room, stall_seg, stall_other);

@@ -199,6 +199,9 @@ def run_one(row, timeout):
     if lint.returncode != 0:
         return row["id"], "build error", lint.stderr[-400:]
 
+    if row["id"] in listed("equivalent.txt"):
+        return prove_equivalent(row, work, path)
+
     test = row["test"]
     if test.startswith("top:"):
         command = [sys.executable, "dv/run_tests.py", "--jobs", "1", test[4:]]
@@ -214,6 +217,24 @@ def run_one(row, timeout):
     return row["id"], status, (result.stdout + result.stderr)[-400:]
 
 
+def listed(name):
+    return {line.split()[0] for line in Path(__file__).with_name(name).read_text().splitlines()
+            if line.strip() and not line.startswith("#")}
+
+
+def prove_equivalent(row, work, mutated):
+    proof = work / "eqy"
+    proof.mkdir()
+    shutil.copy2(ROOT / row["file"], proof / "gold.sv")
+    shutil.copy2(mutated, proof / "gate.sv")
+    script = (Path(__file__).with_name("eqy") / f"{row['id']}.eqy").read_text()
+    (proof / "proof.eqy").write_text(script.replace("@ROOT@", str(ROOT)))
+    result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=proof, capture_output=True, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"))
+    proved = result.returncode == 0 and "DONE (PASS" in result.stdout
+    return row["id"], "equivalent" if proved else "not proved", result.stdout[-400:]
+
+
 def run(args):
     rows = load()
     if args.units:
@@ -223,14 +244,14 @@ def run(args):
         for mutant, status, tail in pool.map(lambda row: run_one(row, args.timeout), rows):
             results[mutant] = status
             print(f"{mutant} {status}", flush=True)
-            if status not in ("killed", "survived"):
+            if status not in ("killed", "survived", "equivalent"):
                 print(tail)
-    waived = {line.split()[0] for line in
-              Path(__file__).with_name("waived.txt").read_text().splitlines()
-              if line.strip() and not line.startswith("#")}
-    failed = [m for m, s in results.items() if s != "killed" and m not in waived]
+    waived = listed("waived.txt")
+    failed = [m for m, s in results.items()
+              if s not in ("killed", "equivalent") and m not in waived]
     print(f"{sum(s == 'killed' for s in results.values())} killed, "
-          f"{len(failed)} not killed")
+          f"{sum(s == 'equivalent' for s in results.values())} proved equivalent, "
+          f"{len(waived & set(results))} waived, {len(failed)} not accounted for")
     return 1 if failed else 0
 
 

@@ -227,11 +227,22 @@ def prove_equivalent(row, work, mutated):
     proof.mkdir()
     shutil.copy2(ROOT / row["file"], proof / "gold.sv")
     shutil.copy2(mutated, proof / "gate.sv")
-    script = (Path(__file__).with_name("eqy") / f"{row['id']}.eqy").read_text()
-    (proof / "proof.eqy").write_text(script.replace("@ROOT@", str(ROOT)))
-    result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=proof, capture_output=True, text=True,
-                            env=dict(os.environ, TMPDIR="/tmp"))
-    proved = result.returncode == 0 and "DONE (PASS" in result.stdout
+    folder = Path(__file__).with_name("eqy")
+    env = dict(os.environ, TMPDIR="/tmp")
+    if (folder / f"{row['id']}.eqy").exists():
+        script = (folder / f"{row['id']}.eqy").read_text()
+        (proof / "proof.eqy").write_text(script.replace("@ROOT@", str(ROOT)))
+        result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=proof, capture_output=True,
+                                text=True, env=env)
+        proved = result.returncode == 0 and "DONE (PASS" in result.stdout
+    else:
+        # eqy's per-partition SAT does not finish on the wide adder trees, so these
+        # rows use Yosys's structural equivalence passes directly
+        script = (folder / f"{row['id']}.ys").read_text()
+        (proof / "proof.ys").write_text(script.replace("@ROOT@", str(ROOT)))
+        result = subprocess.run(["yosys", "-q", "proof.ys"], cwd=proof, capture_output=True,
+                                text=True, env=env)
+        proved = result.returncode == 0
     return row["id"], "equivalent" if proved else "not proved", result.stdout[-400:]
 
 

@@ -99,7 +99,8 @@ module gw_acc_buf_chk
   assert property (acc_valid |-> acc_tag == $past(lane_tag, LATENCY));
 
   // quiet in reset once its first edge has passed
-  logic reset_held;
+  // starts known at time zero because the first edge has no earlier reset to refer to
+  logic reset_held = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_held <= !rst_n;

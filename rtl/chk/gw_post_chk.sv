@@ -161,7 +161,8 @@ module gw_post_chk
   assert property (sat_valid |-> sat_count <= $past(acc_tag.out_chans, SAT_LATENCY));
 
   // quiet in reset once its first edge has passed, and nothing from a flushed beat
-  logic reset_held;
+  // starts known at time zero because the first edge has no earlier reset to refer to
+  logic reset_held = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_held <= !rst_n;

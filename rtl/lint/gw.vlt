@@ -12,3 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gw_axi_if.sv" -match "*'rid'*"
 
 // errors are charged by layer alone, and the direction is kept for waveform debug
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gw_dma_ctl_if.sv" -match "*'err_write'*"
+
+// checker history that must be known at time zero; checkers are simulation-only and never synthesized
+lint_off -rule PROCASSINIT -file "*rtl/chk/*"

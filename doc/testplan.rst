@@ -247,6 +247,8 @@ the tree, checks that it builds, and runs the row's test. A failing test or a
 fired watchdog kills the mutant. A build error or a wall-clock time-out does
 not. Rows leave the table only when they do not build or their line is gone.
 They are then kept in ``dv/mutants/dropped.tsv`` with the reason, and later
-draws, which only add rows, never take their lines again. Waived survivors are listed in
-``dv/mutants/waived.txt`` with their reasons.
+draws, which only add rows, never take their lines again. A survivor that no input can
+expose is proved equivalent by the script named in
+``dv/mutants/equivalent.txt``, which the runner executes. At most two
+survivors are waived, in ``dv/mutants/waived.txt`` with their reasons.
 

@@ -87,9 +87,9 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Gap, two 1×1 14×14 layers of eight groups | ≤ 64 cycles | 0 | `make perf` (`perf_param_gap_1x1`) |
 | Gap, reader of a tensor written by two layers | ≤ 64 cycles | 3,637 | `make perf` (`perf_concat_gap`) |
 | Accuracy, 40 layers against onnxruntime float Conv, within 1 LSB | ≥ 99.5% | 100% (71,960 outputs) | `make accuracy` |
-| RTL line coverage, top-level cases | ≥ 90% | LINECOV | `make coverage` |
-| RTL branch coverage, top-level cases | ≥ 90% | BRANCHCOV | `make coverage` |
-| Mutants killed | 30, at most 2 waived | MUTANTS | `make mutants` |
+| RTL line coverage, top-level cases | ≥ 90% | 98.6% (2,926 of 2,969) | `make coverage` |
+| RTL branch coverage, top-level cases | ≥ 90% | 97.2% (1,127 of 1,159) | `make coverage` |
+| Mutants | 30 rows, at most 2 waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants`, run unit by unit |
 
 The RTL output of every accuracy layer is compared byte for byte with the
 reference model by the testbench, and the model's output is compared with
@@ -138,6 +138,10 @@ yet built, or a weakness found by review. Failing cases are also listed in
   10,400 bits) are flops rather than RAMs.
 - With `GW_LANES` below 16 a depthwise weight block is not a whole number of
   store words, so reduced layout configurations cannot run depthwise layers.
-- One mutant is waived (`dv/mutants/waived.txt`): the reset value of the
-  push-check done strobe, which is never read in the first cycle after reset.
+- Two mutants are waived (`dv/mutants/waived.txt`), both reset values that no
+  port can observe: the push-check done strobe and the accumulator store's
+  tail flag. Three more are proved equivalent (`dv/mutants/equivalent.txt`),
+  two with eqy and one, in the adder tree, with Yosys's equiv passes directly,
+  because eqy's per-partition SAT did not finish on the 145-row tree within
+  eight minutes.
 

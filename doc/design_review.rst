@@ -81,7 +81,8 @@ targets.
      - medium
      - The output buffer is a ring of row-group slots, drained as each
        completes, across tiles and layers.
-     - ``perf_dw_56x56`` and ``perf_dw_back_to_back`` (``make perf``). Both fail, listed in the known issues.
+     - ``perf_dw_56x56`` (``make perf``) fails and is listed in the known
+       issues. ``perf_dw_back_to_back`` passes with a gap of 0.
    * - 9
      - Strict activation-first read priority fetched two depthwise tiles
        before the first weight block, so the first beat came at about cycle
@@ -89,7 +90,8 @@ targets.
      - medium
      - The fetch walker issues in need order, and depthwise weight blocks are
        288 bytes.
-     - ``perf_dw_56x56`` and ``perf_dw_back_to_back`` (``make perf``). Both fail, listed in the known issues.
+     - ``perf_dw_56x56`` (``make perf``) fails and is listed in the known
+       issues. ``perf_dw_back_to_back`` passes with a gap of 0.
    * - 10
      - A 3×3 layer whose output lies over its own input, 64 to 64 channels on
        56×56, overwrote the halo row of the next band before it was read. Read
@@ -116,8 +118,7 @@ targets.
        last group was issuing, so the array idled for more than 120 cycles.
      - medium
      - gw_post holds eight parameter groups, fetched ahead in need order.
-     - ``perf_param_gap_1x1`` (``make perf``). Fails, listed in the known
-       issues.
+     - ``perf_param_gap_1x1`` (``make perf``). Pass, gap 0.
    * - 13
      - Depthwise 56×56 with 64 channels. Read runs of at least 512 bytes and
        output slots of 14 rows leave a tail at the end of the last tile that

@@ -330,6 +330,7 @@ class Generator:
     def __init__(self, case):
         self.case = case
         self.rng = np.random.default_rng(case["seed"])
+        self.lanes = case.get("lanes", model.GROUP_LANES)
         self.allocator = Allocator(self.rng)
         self.initial = model.Memory()
         self.scratch = model.Memory()
@@ -393,6 +394,7 @@ class Generator:
             pad=pad,
             zx=zx,
             tag=spec.get("tag", 0x100 + index),
+            lanes=self.lanes,
         )
         for name, value in spec.get("raw", {}).items():
             setattr(desc, name, value)

@@ -42,6 +42,9 @@ CHECK_OVERLAP = 9
 SLOTS = 8
 GROUP_LANES = 16
 RECORD_BYTES = 16
+GROUPS_MAX = 64
+LANE_BLOCK_BYTES = 72
+LANE_BLOCK_BYTES_DEPTHWISE = 18
 
 # legal bits of the staging words
 SHAPE_MASK = 0x03FF_03FF
@@ -76,10 +79,12 @@ class Descriptor:
     channels: int = 0
     mode: int = 0
     tag: int = 0
+    # lanes of the build, so the output channels of one group
+    lanes: int = GROUP_LANES
 
     @classmethod
-    def from_words(cls, words):
-        return cls(*[int(word) & 0xFFFF_FFFF for word in words])
+    def from_words(cls, words, lanes=GROUP_LANES):
+        return cls(*[int(word) & 0xFFFF_FFFF for word in words], lanes=lanes)
 
     def words(self):
         return [
@@ -116,6 +121,7 @@ class Descriptor:
         param_base=0,
         in_pitch=None,
         out_pitch=None,
+        lanes=GROUP_LANES,
     ):
         """Pack named fields. Pitches are (row, channel) pairs."""
         mode = kernel & 3
@@ -133,6 +139,7 @@ class Descriptor:
             channels=(in_channels & 0x7FF) | ((out_channels & 0x7FF) << 16),
             mode=mode,
             tag=tag & 0xFFFF,
+            lanes=lanes,
         )
         if in_pitch is None:
             in_pitch = (width, width * height)
@@ -207,8 +214,8 @@ class Descriptor:
 
     def groups(self):
         if self.kernel == KERNEL_DEPTHWISE:
-            return -(-self.in_channels // GROUP_LANES)
-        return self.out_channels // GROUP_LANES
+            return -(-self.in_channels // self.lanes)
+        return self.out_channels // self.lanes
 
     def chunks(self):
         if self.kernel == KERNEL_3X3:
@@ -218,13 +225,15 @@ class Descriptor:
         return 1
 
     def block_bytes(self):
-        return 288 if self.kernel == KERNEL_DEPTHWISE else 1152
+        if self.kernel == KERNEL_DEPTHWISE:
+            return self.lanes * LANE_BLOCK_BYTES_DEPTHWISE
+        return self.lanes * LANE_BLOCK_BYTES
 
     def weight_bytes(self):
         return self.groups() * self.chunks() * self.block_bytes()
 
     def param_bytes(self):
-        return self.groups() * GROUP_LANES * RECORD_BYTES
+        return self.groups() * self.lanes * RECORD_BYTES
 
     # byte ranges, closed
 
@@ -278,11 +287,13 @@ def check_push(desc, err_status=0, draining=False, slots_taken=0):
         return CHECK_SIZE
     if not (1 <= desc.in_channels <= 1024 and 1 <= desc.out_channels <= 1024):
         return CHECK_SIZE
+    if desc.out_channels > GROUPS_MAX * desc.lanes:
+        return CHECK_SIZE
 
     if desc.kernel == KERNEL_DEPTHWISE:
         if desc.out_channels != desc.in_channels:
             return CHECK_OUT_CHANNELS
-    elif desc.out_channels % GROUP_LANES:
+    elif desc.out_channels % desc.lanes:
         return CHECK_OUT_CHANNELS
 
     if desc.kernel == KERNEL_1X1 and any(desc.pad):
@@ -489,13 +500,13 @@ def _blob_index(desc):
 
     Returns an array of flat indices into weight_shape(desc), in blob order.
     """
-    groups, chunks = desc.groups(), desc.chunks()
+    groups, chunks, lanes = desc.groups(), desc.chunks(), desc.lanes
     channels = desc.in_channels
     if desc.kernel == KERNEL_DEPTHWISE:
         group, lane, tap = np.meshgrid(
-            np.arange(groups), np.arange(GROUP_LANES), np.arange(9), indexing="ij"
+            np.arange(groups), np.arange(lanes), np.arange(9), indexing="ij"
         )
-        channel = group * GROUP_LANES + lane
+        channel = group * lanes + lane
         flat = channel * 9 + tap
         flat[channel >= channels] = -1
         return flat.ravel()
@@ -503,12 +514,12 @@ def _blob_index(desc):
     group, chunk, lane, slot, tap = np.meshgrid(
         np.arange(groups),
         np.arange(chunks),
-        np.arange(GROUP_LANES),
+        np.arange(lanes),
         np.arange(4),
         np.arange(9),
         indexing="ij",
     )
-    out_channel = group * GROUP_LANES + lane
+    out_channel = group * lanes + lane
     if desc.kernel == KERNEL_3X3:
         in_channel = chunk * 4 + slot
         flat = (out_channel * channels + in_channel) * 9 + tap

@@ -190,6 +190,75 @@ def test_blob_order():
     assert blob[offset : offset + 2] == bytes([0x02, 0x01])
 
 
+
+def test_reduced_blob_order():
+    desc = layer(model.KERNEL_3X3, 3, 3, 6, 8, lanes=4)
+    assert (desc.groups(), desc.chunks(), desc.block_bytes()) == (2, 2, 288)
+    codes = np.zeros(model.weight_shape(desc), dtype=np.int64)
+    codes[5, 5, 2, 1] = 0x0102
+    blob = model.pack_weights(desc, codes)
+    assert len(blob) == 4 * 288
+    offset = (1 * 2 + 1) * 288 + 2 * ((1 * 4 + 1) * 9 + 7)
+    assert blob[offset : offset + 2] == bytes([0x02, 0x01])
+
+    # depthwise blocks of 72 bytes, packed without padding
+    desc = layer(model.KERNEL_DEPTHWISE, 3, 3, 10, 10, lanes=4)
+    assert (desc.groups(), desc.block_bytes(), desc.param_bytes()) == (3, 72, 3 * 64)
+    codes = np.zeros(model.weight_shape(desc), dtype=np.int64)
+    codes[9, 1, 1] = 0xABCD
+    blob = model.pack_weights(desc, codes)
+    assert len(blob) == 3 * 72
+    assert blob[144 + 2 * (1 * 9 + 4) : 144 + 2 * (1 * 9 + 4) + 2] == bytes([0xCD, 0xAB])
+
+
+def test_reduced_blob_equals_full_for_one_chunk():
+    rng = np.random.default_rng(7)
+    for kernel, channels, out_channels in ((model.KERNEL_3X3, 4, 16), (model.KERNEL_1X1, 36, 32)):
+        full = layer(kernel, 4, 4, channels, out_channels)
+        reduced = layer(kernel, 4, 4, channels, out_channels, lanes=4)
+        codes = rng.integers(1, 0x3C3C, model.weight_shape(full))
+        assert model.pack_weights(full, codes) == model.pack_weights(reduced, codes)
+    full = layer(model.KERNEL_DEPTHWISE, 4, 4, 10, 10)
+    reduced = layer(model.KERNEL_DEPTHWISE, 4, 4, 10, 10, lanes=4)
+    codes = rng.integers(1, 0x3C3C, model.weight_shape(full))
+    packed = model.pack_weights(reduced, codes)
+    assert model.pack_weights(full, codes)[: len(packed)] == packed
+
+
+def test_reduced_push_checks():
+    assert model.check_push(layer(model.KERNEL_3X3, 4, 4, 4, 8, lanes=4, pad=(1, 1, 1, 1))) == 0
+    assert model.check_push(layer(model.KERNEL_3X3, 4, 4, 4, 6, lanes=4)) == model.CHECK_OUT_CHANNELS
+    assert model.check_push(layer(model.KERNEL_1X1, 4, 4, 1024, 256, lanes=4)) == 0
+    assert model.check_push(layer(model.KERNEL_1X1, 4, 4, 8, 260, lanes=4)) == model.CHECK_SIZE
+    assert model.check_push(layer(model.KERNEL_DEPTHWISE, 4, 4, 257, 257, lanes=4)) == (
+        model.CHECK_SIZE
+    )
+    assert model.check_push(layer(model.KERNEL_DEPTHWISE, 4, 4, 257, 257)) == 0
+
+    # the parameter range is 64 bytes per group, so an output just past it is legal
+    desc = layer(model.KERNEL_3X3, 4, 4, 4, 8, lanes=4, pad=(1, 1, 1, 1))
+    desc.out_base = desc.param_base + 2 * 64
+    assert model.check_push(desc) == 0
+    desc.out_base -= 1
+    assert model.check_push(desc) == model.CHECK_OVERLAP
+    desc.lanes = 16
+    desc.out_base = desc.param_base + 2 * 64
+    assert model.check_push(desc) == model.CHECK_OUT_CHANNELS
+
+
+def test_reduced_layer_matches_full_arithmetic():
+    rng = np.random.default_rng(11)
+    tensor = rng.integers(-128, 128, (10, 5, 6)).astype(np.int8)
+    records = [model.ParamRecord(bias=int(b), shift=6, terms=[(0, 0), (0, 2)]) for b in range(16)]
+    outputs = []
+    for lanes in (16, 4):
+        desc = layer(model.KERNEL_3X3, 6, 5, 10, 16, lanes=lanes, pad=(1, 0, 1, 1), zx=3)
+        codes = np.random.default_rng(3).choice([0, ONE, THREE], model.weight_shape(desc))
+        completion = run_one(desc, tensor, codes, records)
+        assert completion.record.cause == model.CAUSE_OK
+        outputs.append(completion.result.output)
+    assert np.array_equal(outputs[0], outputs[1])
+
 def three_layers(fault, errors=()):
     memory = model.Memory()
     engine = model.Engine(memory)
@@ -327,7 +396,7 @@ def test_malformed_push_sets_status():
     assert engine.push(layer(model.KERNEL_3X3, 4, 4, 4, 16)) == 0
 
 
-def parse_stim(path):
+def parse_stim(path, lanes=model.GROUP_LANES):
     memory, descs, outs, records = model.Memory(), [], [], []
     for line in Path(path).read_text().splitlines():
         fields = line.split()
@@ -336,7 +405,9 @@ def parse_stim(path):
         if fields[0] == "mem":
             memory.write(int(fields[1], 16), bytes.fromhex(fields[2]))
         elif fields[0] == "desc":
-            descs.append(model.Descriptor.from_words([int(word, 16) for word in fields[1:]]))
+            descs.append(
+                model.Descriptor.from_words([int(word, 16) for word in fields[1:]], lanes)
+            )
         elif fields[0] == "out":
             outs.append((int(fields[1], 16), bytes.fromhex(fields[2])))
         elif fields[0] == "record":
@@ -345,7 +416,15 @@ def parse_stim(path):
 
 
 @pytest.mark.parametrize(
-    "name", ["conv3x3_unaligned_pitch", "conv3x3_chain_pingpong", "dw_c20", "push_empty_output"]
+    "name",
+    [
+        "conv3x3_unaligned_pitch",
+        "conv3x3_chain_pingpong",
+        "dw_c20",
+        "push_empty_output",
+        "reduced/reduced_conv3x3_groups",
+        "reduced/reduced_dw_partial",
+    ],
 )
 def test_stimulus_round_trip(name, tmp_path):
     import json
@@ -353,8 +432,11 @@ def test_stimulus_round_trip(name, tmp_path):
     import gen
 
     cases = Path(__file__).resolve().parents[1] / "tests" / "cases"
-    gen.generate(json.loads((cases / f"{name}.json").read_text()), tmp_path)
-    memory, descs, outs, records = parse_stim(tmp_path / "stim.txt")
+    case = json.loads((cases / f"{name}.json").read_text())
+    gen.generate(case, tmp_path)
+    memory, descs, outs, records = parse_stim(
+        tmp_path / "stim.txt", case.get("lanes", model.GROUP_LANES)
+    )
 
     engine = model.Engine(memory)
     for desc in descs:

@@ -29,6 +29,7 @@ DIRECTED = {
     "reset_mid": list(range(1, 11)),
     "abort_write": list(range(1, 11)),
     "flat": list(range(1, 13)),
+    "push_after_error": list(range(1, 7)),
 }
 
 

@@ -541,6 +541,177 @@ class gw_tb_directed;
     env.conclude();
   endtask
 
+  task push_after_error();
+    gw_tb_layer layer;
+    gw_tb_layer next;
+    gw_tb_burst failing_burst;
+    bit [31:0] words[12];
+    bit [31:0] value;
+    bit [31:0] err_status;
+    bit refused;
+    int code;
+    int failing = -1;
+    int read_max = env.monitor.read_outstanding_max;
+    int write_max = env.monitor.write_outstanding_max;
+    int wr_min;
+    int wr_max;
+    bit [1:0] resp = rng.coin() ? 2'b10 : 2'b11;
+    int cause = resp == 2'b10 ? gw_tb_env::CauseSlverr : gw_tb_env::CauseDecerr;
+    bit check_first = env.plan.seed[0];
+    longint start;
+    env.reset(rng.range(2, 12));
+    env.write(env.RegIrqEnable, 32'h3);
+
+    // long latencies so that both outstanding limits fill
+    env.plan.rd_latency_min = 150;
+    env.plan.rd_latency_max = 300;
+    env.plan.wr_latency_min = 250;
+    env.plan.wr_latency_max = 400;
+    wr_min = env.plan.wr_latency_min;
+    wr_max = env.plan.wr_latency_max;
+
+    // a writer of much output, a reader of much input and one more layer
+    for (int i = 0; i < 3; i++) begin
+      layer = new();
+      layer.kernel = 0;
+      layer.stride = 1;
+      layer.pool = 0;
+      {layer.pad_top, layer.pad_bottom, layer.pad_left, layer.pad_right} = 4'hf;
+      layer.width = i == 1 ? 56 : 40 + rng.range(0, 8);
+      layer.height = i == 1 ? 56 : 40 + rng.range(0, 8);
+      layer.channels = i == 1 ? 64 : rng.range(4, 8);
+      layer.out_channels = i == 0 ? 64 : 16;
+      layer.derive();
+      layer.zero_point = 8'(rng.next());
+      layer.pitches(rng);
+      layer.tag = 16'(rng.next());
+      layer.in_base = allocate(layer.in_bytes());
+      layer.wgt_base = allocate(layer.wgt_bytes());
+      layer.param_base = allocate(layer.param_bytes());
+      layer.out_base = allocate(layer.out_bytes());
+      layer.fill_input(env.memory);
+      layer.fill_weights(env.memory, rng);
+      layer.fill_params(env.memory, rng);
+      layer.expect_output(env.board);
+      layers.push_back(layer);
+    end
+    foreach (layers[i]) push(layers[i]);
+
+    // wait for full limits with the head read owned by a later layer and not yet answered
+    start = env.cycle;
+    while (failing < 0 && env.cycle - start < 400000) begin
+      env.wait_cycles(1);
+      if (env.monitor.reads_outstanding != read_max || env.monitor.writes_outstanding != write_max)
+        continue;
+      if (env.axi.rvalid || env.axi.bvalid || env.axi.reads.size() == 0) continue;
+      if (env.axi.reads[0].done != 0) continue;
+      for (int i = 1; i < 3; i++) begin
+        bit [31:0] address = env.axi.reads[0].address;
+        bit [31:0] last = address + 32'(16 * env.axi.reads[0].beats - 1);
+        if ((last >= layers[i].in_base && address <= layers[i].in_last()) ||
+            (last >= layers[i].wgt_base &&
+             address <= layers[i].wgt_base + 32'(layers[i].wgt_bytes() - 1)) ||
+            (last >= layers[i].param_base &&
+             address <= layers[i].param_base + 32'(layers[i].param_bytes() - 1)))
+          failing = i;
+      end
+    end
+    if (failing < 0) begin
+      gw_tb_log::error($sformatf("never %0d reads and %0d writes out with a later read first",
+                                 read_max, write_max));
+      env.finish();
+    end
+
+    // answer the head read with an error and hold every B response until it is taken
+    failing_burst = env.axi.reads[0];
+    failing_burst.resp = resp;
+    env.axi.error_addresses.push_back(failing_burst.address);
+    env.plan.wr_latency_min = 1_000_000;
+    env.plan.wr_latency_max = 1_000_000;
+    foreach (env.axi.responses[i]) env.axi.responses[i].ready = env.cycle + 1_000_000;
+    gw_tb_log::info($sformatf("%s on the read at %08h of layer %04h, %0d reads and %0d writes out",
+                              cause == gw_tb_env::CauseSlverr ? "SLVERR" : "DECERR",
+                              failing_burst.address, layers[failing].tag,
+                              env.monitor.reads_outstanding, env.monitor.writes_outstanding));
+    for (int i = 0; i < 3; i++) begin
+      if (i < failing) begin
+        expect_record(layers[i].tag, gw_tb_env::CauseOk, layers[i].saturation_count());
+      end else begin
+        env.board.forget(layers[i].out_base, layers[i].out_last());
+        expect_record(layers[i].tag, i == failing ? cause : gw_tb_env::CauseCancelled, -1);
+      end
+    end
+    while (failing_burst.done == 0) env.wait_cycles(1);
+    if (env.monitor.reads_outstanding != read_max || env.monitor.writes_outstanding != write_max)
+      gw_tb_log::error($sformatf("%0d reads and %0d writes outstanding as the error was taken",
+                                 env.monitor.reads_outstanding, env.monitor.writes_outstanding));
+    env.plan.wr_latency_min = wr_min;
+    env.plan.wr_latency_max = wr_max;
+    foreach (env.axi.responses[i])
+      env.axi.responses[i].ready = env.cycle + longint'(rng.range(wr_min, wr_max));
+
+    // the next layer is staged while the block drains, and a push now is refused
+    next = make_layer(24, 40);
+    expect_ok(next);
+    next.words(words);
+    start = env.cycle;
+    do env.read(env.RegStatus, value); while (!value[1] && env.cycle - start < 2000);
+    if (!value[1])
+      gw_tb_log::error($sformatf("STATUS %08h never shows DRAINING after the error", value));
+    env.push_words(words, refused, code);
+    if (!refused || code != 1)
+      gw_tb_log::error($sformatf("push while draining: refused %0d, check %0d, expected check 1",
+                                 refused, code));
+    env.expect_read(env.RegErrStatus, 0, "ERR_STATUS after a push refused while draining");
+    env.stage(words);
+
+    // clear the error as soon as it is held and push at once
+    start = env.cycle;
+    do env.read(env.RegErrStatus, err_status);
+    while (err_status == 0 && env.cycle - start < 400000);
+    if (err_status != (32'h1 << cause))
+      gw_tb_log::error($sformatf("ERR_STATUS %02h after the drain, expected %02h", err_status,
+                                 32'h1 << cause));
+    if (check_first) begin
+      env.expect_read(env.RegErrLayer, {12'd0, 4'(cause), layers[failing].tag}, "ERR_LAYER");
+      env.expect_read(env.RegErrAddr, failing_burst.address, "ERR_ADDR");
+      env.expect_read(env.RegIrqStatus, 32'h3, "IRQ_STATUS after the drain");
+      env.expect_read(env.RegStatus, 32'h0000_0300, "STATUS with three records held",
+                      32'h0000_0fff);
+    end
+    env.write(env.RegErrStatus, err_status);
+    env.apb.push(refused);
+    env.last_push_cycle = env.cycle;
+    if (refused) begin
+      env.read(env.RegErrCheck, value);
+      gw_tb_log::error($sformatf("push right after clearing ERR_STATUS refused with check %0d",
+                                 value));
+    end else begin
+      env.slot_desc.push_back(pushed++);
+      env.slot_refused.push_back(0);
+    end
+    gw_tb_log::info($sformatf("pushed %0d cycles after the error was taken", env.cycle -
+                              start));
+    env.expect_read(env.RegErrStatus, 0, "ERR_STATUS after the push");
+    env.expect_read(env.RegErrLayer, 0, "ERR_LAYER after clearing ERR_STATUS");
+    env.expect_read(env.RegErrAddr, 0, "ERR_ADDR after clearing ERR_STATUS");
+
+    // the held records, matched without the error registers that are now clear
+    for (int i = 0; i < 3; i++) begin
+      gw_tb_rec_regs_t record;
+      bit valid;
+      env.read_record(record, valid);
+      if (!valid) begin
+        gw_tb_log::error($sformatf("record %0d of the failed run missing", i));
+        break;
+      end
+      env.write(env.RegRecPop, rng.next(), 4'(rng.next()));
+      env.match_record(record);
+    end
+    for (int i = 0; i < failing; i++) check_output(layers[i]);
+    env.conclude();
+  endtask
+
   // a beat inside a burst, or any beat when bursts stay short
   task wait_write_burst();
     longint start = env.cycle;

@@ -494,6 +494,7 @@ class gw_tb_env;
       "reset_mid": directed.reset_mid_traffic();
       "abort_write": directed.abort_during_write();
       "flat": directed.flat_layers();
+      "push_after_error": directed.push_after_error();
       default: gw_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
   endtask

@@ -669,6 +669,7 @@ class gw_tb_directed;
     start = env.cycle;
     do env.read(env.RegErrStatus, err_status);
     while (err_status == 0 && env.cycle - start < 400000);
+    start = env.cycle;
     if (err_status != (32'h1 << cause))
       gw_tb_log::error($sformatf("ERR_STATUS %02h after the drain, expected %02h", err_status,
                                  32'h1 << cause));
@@ -690,8 +691,8 @@ class gw_tb_directed;
       env.slot_desc.push_back(pushed++);
       env.slot_refused.push_back(0);
     end
-    gw_tb_log::info($sformatf("pushed %0d cycles after the error was taken", env.cycle -
-                              start));
+    gw_tb_log::info($sformatf("pushed %0d cycles after ERR_STATUS was read as set",
+                              env.cycle - start));
     env.expect_read(env.RegErrStatus, 0, "ERR_STATUS after the push");
     env.expect_read(env.RegErrLayer, 0, "ERR_LAYER after clearing ERR_STATUS");
     env.expect_read(env.RegErrAddr, 0, "ERR_ADDR after clearing ERR_STATUS");

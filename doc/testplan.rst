@@ -86,6 +86,12 @@ table names only the cases that aim at a feature.
      - ``conv3x3_chain``, ``conv3x3_chain_last_slot``, ``conv3x3_queue_full``
    * - Writes that wait for an older layer's reads
      - ``conv3x3_chain_pingpong``
+   * - Inputs that are a 16-channel slice of an earlier output, or that two
+       earlier layers write in channel halves
+     - ``conv3x3_slice_input``, ``conv3x3_concat_input``, ``perf_concat_gap``
+   * - A push as early as the block allows after an error is cleared, with
+       16 reads and 8 writes outstanding when the error arrived
+     - ``dir_push_after_error``
    * - Interrupt levels and enables
      - every case, ``dir_push_refusals`` (``irq_error`` on a malformed push),
        ``dir_flat`` (random enables)
@@ -96,6 +102,10 @@ table names only the cases that aim at a feature.
    * - The 40 accuracy layers with scales fitted to four terms, bit-exact
        against the model
      - ``accuracy/acc01`` to ``acc40`` (``dv/run_tests.py --accuracy``)
+   * - The reduced build of four lanes: groups of four, 288-byte and 72-byte
+       blocks, 64-byte parameter groups, checks 4, 5 and 9, every kernel,
+       stride 2, pooling, errors and abort
+     - ``reduced/reduced_*``, run only against the reduced build
 
 Performance targets
 -------------------
@@ -116,6 +126,10 @@ runs only these cases.
      - utilization at least 0.90
    * - ``perf_dw_56x56``
      - depthwise 3×3, 56×56, 64 channels
+     - utilization at least 0.80
+   * - ``perf_dw_56x56_interleaved``
+     - depthwise 3×3, 56×56, 64 channels, output row-interleaved (channel
+       pitch 56, row pitch 3,584)
      - utilization at least 0.80
    * - ``perf_back_to_back``
      - two independent 3×3 56×56 layers

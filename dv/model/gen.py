@@ -444,6 +444,8 @@ class Generator:
             return layer
 
         # input tensor
+        if in_spec.get("produced"):
+            self.fill_unwritten(desc, in_spec, zx)
         if source is not None or in_spec.get("produced"):
             tensor = model.read_tensor(
                 self.scratch,
@@ -517,6 +519,25 @@ class Generator:
         if spec.get("require_ties") and not (positive and negative):
             raise ValueError(f"layer {index}: no rounding ties of both signs")
         return layer
+
+    def fill_unwritten(self, desc, spec, zx):
+        """Give initial values to the input bytes that no earlier layer writes."""
+        starts = model.tensor_rows(
+            desc.in_base, desc.in_ch_pitch, desc.in_row_pitch, desc.in_channels, desc.height
+        )
+        rows = [
+            (int(start), self.scratch.written(int(start), desc.width))
+            for start in starts.ravel().tolist()
+        ]
+        rows = [(start, flags) for start, flags in rows if not flags.all()]
+        if not rows:
+            return
+        values = draw_input(self.rng, (len(rows), desc.width), spec, zx)
+        for (start, flags), row in zip(rows, values):
+            for column in np.flatnonzero(~flags).tolist():
+                data = row[column : column + 1].tobytes()
+                self.initial.write(start + column, data)
+                self.scratch.write(start + column, data)
 
     # error ranges
 

@@ -371,6 +371,19 @@ class Memory:
             done += size
         return result
 
+    def written(self, address, length):
+        """Flags of the bytes that hold a value."""
+        result = np.zeros(length, dtype=bool)
+        done = 0
+        while done < length:
+            number, offset = divmod(address + done, self.PAGE)
+            size = min(self.PAGE - offset, length - done)
+            page = self._page(number, False)
+            if page is not None:
+                result[done : done + size] = page[1][offset : offset + size]
+            done += size
+        return result
+
     def runs(self):
         """Yield (address, bytes) for every run of set bytes, ascending."""
         for number in sorted(self.pages):

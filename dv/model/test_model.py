@@ -481,3 +481,52 @@ def test_accuracy_sample():
     for name in ("acc02_conv3x3_s1", "acc26_conv1x1_s2_odd", "acc38_dw_s2_odd"):
         hits, count = accuracy.check(name)
         assert hits == count
+
+
+def test_concatenated_and_sliced_inputs():
+    rng = np.random.default_rng(5)
+    memory = model.Memory()
+    engine = model.Engine(memory)
+    width, height = 5, 4
+    plane = width * height
+    base = 0x4000_0000
+    halves = []
+    for slot in range(2):
+        desc = layer(model.KERNEL_1X1, width, height, 3, 16, slot=slot)
+        desc.out_base = base + 16 * slot * plane
+        tensor = rng.integers(-128, 128, (3, height, width)).astype(np.int8)
+        codes = rng.choice([0, ONE, THREE], model.weight_shape(desc))
+        place(memory, desc, tensor, codes, [UNIT] * 16)
+        halves.append(compute_alone(desc, tensor, codes))
+        assert engine.push(desc) == 0
+
+    # one reader of both halves, one of the second half alone
+    whole = layer(model.KERNEL_1X1, width, height, 32, 16, slot=2)
+    whole.in_base = base
+    part = layer(model.KERNEL_1X1, width, height, 16, 16, slot=3)
+    part.in_base = base + 16 * plane
+    codes = rng.choice([0, ONE], model.weight_shape(whole))
+    for desc, weights in ((whole, codes), (part, codes[:, 16:])):
+        memory.write(desc.wgt_base, model.pack_weights(desc, weights))
+        memory.write(desc.param_base, UNIT.pack() * 16)
+        assert engine.push(desc) == 0
+    completions = engine.run()
+    assert [c.record.cause for c in completions] == [model.CAUSE_OK] * 4
+
+    concatenated = np.concatenate(halves)
+    expected = compute_alone(whole, concatenated, codes)
+    assert np.array_equal(completions[2].result.output, expected)
+    expected = compute_alone(part, halves[1], codes[:, 16:])
+    assert np.array_equal(completions[3].result.output, expected)
+
+
+def compute_alone(desc, tensor, codes):
+    data = model.LayerData(
+        tensor=np.asarray(tensor, dtype=np.int8),
+        codes=codes,
+        weights=model.codes_value(codes),
+        records=[UNIT] * desc.out_channels,
+        codes_legal=True,
+        malformed=[False] * desc.out_channels,
+    )
+    return model.compute_layer(desc, data).output

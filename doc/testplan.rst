@@ -90,7 +90,7 @@ table names only the cases that aim at a feature.
        earlier layers write in channel halves
      - ``conv3x3_slice_input``, ``conv3x3_concat_input``,
        ``conv3x3_concat_interleaved``, ``conv3x3_partial_produced_input``,
-       ``perf_concat_gap``
+       ``conv3x3_concat_slot_reuse``, ``perf_concat_gap``
    * - Reads of an earlier output through a view that is not matched to it
      - ``conv3x3_unmatched_overlap``
    * - A push as early as the block allows after an error is cleared, with

@@ -25,8 +25,7 @@ module gw_seq
   logic [PLANS-1:0] planned;
   logic [PLANS-1:0] read_go;
   logic [PLANS-1:0] write_go;
-  logic [PLANS-1:0] chain_on;
-  logic [PLANS-1:0][PLAN_W-1:0] chain_plan;
+  slice_t [PLANS-1:0][PLANS-1:0] slices;
   logic [LAYER_W-1:0] next_layer;
   logic plan_busy;
   logic pop;
@@ -162,8 +161,7 @@ module gw_seq
       .release_plan(release_plan),
       .read_go(read_go),
       .write_go(write_go),
-      .chain_on(chain_on),
-      .chain_plan(chain_plan),
+      .slices(slices),
       .client_end(client_end),
       .client_end_plan(client_end_plan),
       .client_issued(client_issued),
@@ -176,8 +174,7 @@ module gw_seq
       .flush(flush),
       .plans(plans),
       .read_go(read_go),
-      .chain_on(chain_on),
-      .chain_plan(chain_plan),
+      .slices(slices),
       .alloc(alloc),
       .next_layer(next_layer),
       .squash(squash),

@@ -9,8 +9,7 @@ module gw_seq_act
     // plans
     input plan_t [PLANS-1:0] plans,
     input logic [PLANS-1:0] read_go,
-    input logic [PLANS-1:0] chain_on,
-    input logic [PLANS-1:0][PLAN_W-1:0] chain_plan,
+    input slice_t [PLANS-1:0][PLANS-1:0] slices,
     input logic [PLANS-1:0] alloc,
     input logic [LAYER_W-1:0] next_layer,
     input logic [QUEUE_DEPTH-1:0] squash,
@@ -124,6 +123,19 @@ module gw_seq_act
   logic [$clog2(MILESTONES+1)-1:0] ms_count;  // the walker checks in_ready instead
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // producer of the next line's channel
+  logic [CH_W-1:0] chan_index;
+  logic first_found;
+  logic [PLAN_W-1:0] first_plan;
+  logic [WM_GROUP_W-1:0] first_group;
+  logic next_found;
+  logic [PLAN_W-1:0] next_plan;
+  logic [WM_GROUP_W-1:0] next_group;
+  logic gate_on;
+  logic [PLAN_W-1:0] gate_plan;
+  logic [LAYER_W-1:0] gate_layer;
+  logic gate_live;
+
   logic chain_ok;
   logic halt;
   logic load;
@@ -152,11 +164,61 @@ module gw_seq_act
 
   assign band_start = (state == A_BAND);
 
-  // the producer group of this channel must have written the rows of the run
-  assign chain_group = WM_GROUP_W'((block_first + chan) >> 4);
-  assign chain_ok = !chain_on[cur[PLAN_W-1:0]] || !alloc[chain_plan[cur[PLAN_W-1:0]]]
-      || (wm_valid && wm_layer == plans[chain_plan[cur[PLAN_W-1:0]]].layer
-      && (MAP_W + 1)'(wm_rows) >= run_need);
+  // youngest older layer that writes a channel, and its output group
+  function automatic void find_producer(input slice_t [PLANS-1:0] row,
+                                        input logic [PLAN_W-1:0] self,
+                                        input logic [CH_W-1:0] channel, output logic found,
+                                        output logic [PLAN_W-1:0] producer,
+                                        output logic [WM_GROUP_W-1:0] group);
+    found = 1'b0;
+    producer = '0;
+    group = '0;
+    for (int age = PLANS - 1; age >= 1; age--) begin
+      logic [PLAN_W-1:0] index;
+      index = self - PLAN_W'(age);
+      if (row[index].on && channel >= row[index].lo && channel < row[index].hi) begin
+        found = 1'b1;
+        producer = index;
+        group = WM_GROUP_W'(channel[CH_W-1:4] + row[index].offset);
+      end
+    end
+  endfunction
+
+  always_comb begin
+    find_producer(slices[cur[PLAN_W-1:0]], cur[PLAN_W-1:0], block_first, first_found, first_plan,
+                  first_group);
+    find_producer(slices[cur[PLAN_W-1:0]], cur[PLAN_W-1:0], chan_index + 1'b1, next_found,
+                  next_plan, next_group);
+  end
+
+  // looked up one line ahead, so the issue cycle only reads the watermark
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      gate_on <= 1'b0;
+      gate_plan <= '0;
+      gate_layer <= '0;
+      chain_group <= '0;
+      chan_index <= '0;
+    end else if (state == A_RUN) begin
+      gate_on <= first_found;
+      gate_plan <= first_plan;
+      gate_layer <= plans[first_plan].layer;
+      chain_group <= first_group;
+      chan_index <= block_first;
+    end else if (load) begin
+      gate_on <= next_found;
+      gate_plan <= next_plan;
+      gate_layer <= plans[next_plan].layer;
+      chain_group <= next_group;
+      chan_index <= chan_index + 1'b1;
+    end
+  end
+
+  // a producer released since the lookup no longer gates, even if its slot is taken again
+  assign gate_live = gate_on && alloc[gate_plan] && slices[cur[PLAN_W-1:0]][gate_plan].on
+      && plans[gate_plan].layer == gate_layer;
+  assign chain_ok = !gate_live
+      || (wm_valid && wm_layer == gate_layer && (MAP_W + 1)'(wm_rows) >= run_need);
 
   assign run_last_chan = (chan == block_count - 1'b1);
   assign load = (state == A_REQ) && (!req_valid || req_ack) && chain_ok && !halt;

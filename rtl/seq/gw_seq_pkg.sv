@@ -85,6 +85,14 @@ package gw_seq_pkg;
     logic [ADDR_W-1:0] slot_pitch;
   } plan_t;
 
+  // input channels of a reader written by one older layer, and the group offset into its output
+  typedef struct packed {
+    logic on;
+    logic [CH_W-1:0] lo;
+    logic [CH_W-1:0] hi;
+    logic [WM_GROUP_W:0] offset;
+  } slice_t;
+
   // channels per chunk of a kernel
   function automatic logic [CHUNK_CH_W-1:0] chunk_chans(kernel_e kernel);
     case (kernel)

@@ -66,6 +66,7 @@ module tb_seq;
   int inject2_at = 0;
   bit hold_last = 0;
   bit bad_unused = 0;
+  bit expect_early = 0;
   cause_e exp_cause[$];
   int flushes = 0;
 
@@ -396,16 +397,19 @@ module tb_seq;
         CLIENT_ACT: begin
           int addr;
           int off;
+          int c;
+          int y;
           desc_t d;
           d = descs[find_desc(q.layer, q.base)];
           off = q.base + row * q.pitch - d.in_base;
           addr = (q.dest + rd_word) % ACT_WORDS;
+          if (!element_of(off, d.in_ch_pitch, d.in_row_pitch, c, y))
+            fail("act read not at a row start");
           act_store[addr].valid = 1'b1;
           act_store[addr].layer = q.layer;
-          act_store[addr].chan = off / d.in_ch_pitch;
-          act_store[addr].row = (off % d.in_ch_pitch) / d.in_row_pitch;
+          act_store[addr].chan = c;
+          act_store[addr].row = y;
           act_store[addr].word = word;
-          if ((off % d.in_ch_pitch) % d.in_row_pitch != 0) fail("act read not at a row start");
           if (q.row_bytes != d.in_width) fail("act row bytes");
           fill_act.valid <= 1'b1;
           act_words_seen[q.layer] = act_words_seen.exists(q.layer) ? act_words_seen[q.layer] + 1 :
@@ -710,7 +714,51 @@ module tb_seq;
     end
   endfunction
 
+  // channel and row of a row start in a planar or row-interleaved tensor
+  function automatic bit element_of(longint off, longint chp, longint rp, output int c,
+                                    output int y);
+    if (chp >= rp && chp != 0) begin
+      c = int'(off / chp);
+      y = (rp == 0) ? 0 : int'((off % chp) / rp);
+      return (rp == 0) ? (off % chp == 0) : ((off % chp) % rp == 0);
+    end
+    y = (rp == 0) ? 0 : int'(off / rp);
+    c = (chp == 0) ? 0 : int'((rp == 0 ? off : off % rp) / chp);
+    return (chp == 0) ? ((rp == 0 ? off : off % rp) == 0) : ((rp == 0 ? off : off % rp) % chp == 0);
+  endfunction
+
+  // channel offset d (consumer channel c is producer channel c + d) when the slice rule applies
+  function automatic bit slice_match(desc_t d, desc_t p, output int offset);
+    longint diff;
+    longint chp;
+    longint rp;
+    longint w;
+    int low;
+    int high;
+    offset = 0;
+    chp = d.in_ch_pitch;
+    rp = d.in_row_pitch;
+    w = d.in_width;
+    if (d.in_width != p.out_width || d.in_height != p.out_height || d.in_row_pitch !=
+        p.out_row_pitch || d.in_ch_pitch != p.out_ch_pitch) begin
+      return 0;
+    end
+    diff = longint'(d.in_base) - longint'(p.out_base);
+    if (diff != 0) begin
+      if (chp == 0 || diff % chp != 0) return 0;
+      offset = int'(diff / chp);
+    end
+    if (offset % 16 != 0 || offset >= 1024 || offset <= -1024) return 0;
+    if (offset >= 0 && offset + d.in_channels <= p.out_channels) return 1;
+    low = (offset < 0) ? offset : 0;
+    high = (offset + d.in_channels > p.out_channels) ? offset + d.in_channels : p.out_channels;
+    return (rp >= w && chp >= (d.in_height - 1) * rp + w)
+        || (chp >= w && rp >= longint'(high - low - 1) * chp + w);
+  endfunction
+
   // a read of an earlier layer output waits for its rows, or for its completion
+  int early_reads = 0;
+
   function automatic void check_read_order(int index, rd_req_t q);
     desc_t  d;
     longint lo;
@@ -720,24 +768,25 @@ module tb_seq;
     hi = longint'(q.base) + longint'(q.rows - 1) * q.pitch + q.row_bytes - 1;
     for (int i = records; i < index; i++) begin
       desc_t p;
+      int offset;
       p = descs[i];
       if (overlap(lo, hi, p.out_base, out_hi(p))) begin
-        if (d.in_base == p.out_base && d.in_row_pitch == p.out_row_pitch &&
-            d.in_ch_pitch == p.out_ch_pitch && d.in_width == p.out_width &&
-            d.in_height == p.out_height && d.in_channels == p.out_channels &&
-            q.client == CLIENT_ACT) begin
-          int off;
-          off = q.base - d.in_base;
-          for (int r = 0; r < q.rows; r++) begin
-            string key;
-            key = $sformatf(
-                "%0d/%0d/%0d",
-                p.tag,
-                off / d.in_ch_pitch,
-                (off % d.in_ch_pitch) / d.in_row_pitch + r * (q.pitch / d.in_row_pitch)
-            );
-            if (!acked.exists(key))
-              fail($sformatf("layer %0d reads %s before its write", index, key));
+        if (q.client == CLIENT_ACT && slice_match(d, p, offset)) begin
+          int c;
+          int y;
+          if (!element_of(longint'(q.base) - longint'(d.in_base), d.in_ch_pitch, d.in_row_pitch,
+                          c, y)) begin
+            fail("read not at a row start");
+          end
+          if (c + offset >= 0 && c + offset < p.out_channels) begin
+            early_reads++;
+            for (int r = 0; r < q.rows; r++) begin
+              string key;
+              key = $sformatf("%0d/%0d/%0d", p.tag, c + offset,
+                              y + r * (q.pitch / d.in_row_pitch));
+              if (!acked.exists(key))
+                fail($sformatf("layer %0d reads %s before its write", index, key));
+            end
           end
         end else begin
           fail($sformatf("layer %0d reads layer %0d output before it completed", index, i));
@@ -768,10 +817,9 @@ module tb_seq;
       q = wr_req.req;
       d = descs[find_desc(q.layer, 0)];
       off = q.base - d.out_base;
-      chan = off / d.out_ch_pitch;
-      row0 = (off % d.out_ch_pitch) / d.out_row_pitch;
       ow = ceil_div(d.out_width, 32);
-      if ((off % d.out_ch_pitch) % d.out_row_pitch != 0) fail("write not at a row start");
+      if (!element_of(off, d.out_ch_pitch, d.out_row_pitch, chan, row0))
+        fail("write not at a row start");
       if (q.row_bytes != d.out_width || q.pitch != d.out_row_pitch) fail("write shape");
       if (q.src[OBUF_AW-1:OBUF_LAW] != (chan % 16)) fail("write bank");
       for (int i = 0; i < q.rows; i++) begin
@@ -1078,6 +1126,81 @@ module tb_seq;
           exp_cause = '{CAUSE_PARAM, CAUSE_OK};
         end
       end
+      // two producers write the channel halves of a planar tensor, one reader takes it
+      // whole and one a slice across both halves; in test 26 the second producer gets a
+      // write error while the reader waits on its rows
+      23, 26: begin
+        desc_t d;
+        d = make_desc(0, KERNEL_3X3, 20, 14, 8, 32, 0, 0, 4'b1111, 0);
+        d.out_base = 32'h0800_0021;
+        d.out_row_pitch = 32'd23;
+        d.out_ch_pitch = 32'd325;
+        descs.push_back(d);
+        d = make_desc(1, KERNEL_3X3, 20, 14, 16, 32, 0, 0, 4'b1111, 0);
+        d.out_base = 32'h0800_0021 + 32 * 325;
+        d.out_row_pitch = 32'd23;
+        d.out_ch_pitch = 32'd325;
+        descs.push_back(d);
+        d = make_desc(2, KERNEL_3X3, 20, 14, 64, 16, 0, 0, 4'b1111, 0);
+        d.in_base = 32'h0800_0021;
+        d.in_row_pitch = 32'd23;
+        d.in_ch_pitch = 32'd325;
+        descs.push_back(d);
+        d = make_desc(3, KERNEL_1X1, 20, 14, 32, 16, 0, 0, 4'b0000, 0);
+        d.in_base = 32'h0800_0021 + 16 * 325;
+        d.in_row_pitch = 32'd23;
+        d.in_ch_pitch = 32'd325;
+        if (test == 26) begin
+          d = make_desc(3, KERNEL_3X3, 12, 10, 8, 16, 0, 0, 4'b1111, 0);
+          hold_last = 1;
+          inject2 = INJECT_WRITE;
+          inject2_layer = 1;
+          inject2_at = 70;
+          exp_cause = '{CAUSE_OK, CAUSE_SLVERR, CAUSE_CANCELLED, CAUSE_OK};
+        end
+        descs.push_back(d);
+        expect_early = (test == 23);
+      end
+
+      // row-interleaved tensor: a depthwise producer of 20 channels, a gap read from
+      // memory, and a second producer at channel 32
+      24: begin
+        desc_t d;
+        d = make_desc(0, KERNEL_DW3X3, 12, 10, 20, 20, 0, 0, 4'b1111, 0);
+        d.out_base = 32'h0a00_0005;
+        d.out_row_pitch = 32'd772;
+        d.out_ch_pitch = 32'd12;
+        descs.push_back(d);
+        d = make_desc(1, KERNEL_3X3, 12, 10, 8, 32, 0, 0, 4'b1111, 0);
+        d.out_base = 32'h0a00_0005 + 32 * 12;
+        d.out_row_pitch = 32'd772;
+        d.out_ch_pitch = 32'd12;
+        descs.push_back(d);
+        d = make_desc(2, KERNEL_3X3, 12, 10, 64, 16, 0, 0, 4'b1111, 0);
+        d.in_base = 32'h0a00_0005;
+        d.in_row_pitch = 32'd772;
+        d.in_ch_pitch = 32'd12;
+        descs.push_back(d);
+        expect_early = 1;
+      end
+
+      // a slice inside one producer starts early, a slice offset by 8 channels waits
+      25: begin
+        desc_t d;
+        d = make_desc(0, KERNEL_3X3, 16, 9, 8, 48, 0, 0, 4'b1111, 1);
+        d.out_base = 32'h0c00_0007;
+        descs.push_back(d);
+        d = make_desc(1, KERNEL_1X1, 16, 9, 32, 16, 0, 0, 4'b0000, 1);
+        d.in_base = 32'h0c00_0007 + 16 * 144;
+        descs.push_back(d);
+        d = make_desc(2, KERNEL_3X3, 16, 9, 8, 32, 0, 0, 4'b1111, 1);
+        d.out_base = 32'h0e00_0009;
+        descs.push_back(d);
+        d = make_desc(3, KERNEL_3X3, 16, 9, 48, 16, 0, 0, 4'b1111, 1);
+        d.in_base = 32'h0e00_0009 - 8 * 144;
+        descs.push_back(d);
+        expect_early = 1;
+      end
       default: ;
     endcase
     while (exp_cause.size() < descs.size()) exp_cause.push_back(CAUSE_OK);
@@ -1093,6 +1216,7 @@ module tb_seq;
       fail($sformatf("%0d flushes", flushes));
     end
     check_written();
+    if (expect_early && early_reads == 0) fail("no read started on a row watermark");
     if (bad_unused && unused_marked == 0) fail("no partial depthwise group loaded");
     $display(
         "idle array cycles: lines %0d weights %0d params %0d space %0d room %0d seg %0d other %0d",

@@ -35,7 +35,30 @@ module gw_seq_chk
     input logic [SEG_COUNT_W-1:0] seg_inflight,
     input logic [OUT_SLOT_W:0] slots_held,
     input logic [COUNT_W-1:0] tiles_ready,
-    input logic [COUNT_W-1:0] tile_seq
+    input logic [COUNT_W-1:0] tile_seq,
+
+    // layer hazards
+    input logic [PLANS-1:0] alloc,
+    input logic [PLANS-1:0] planned,
+    input plan_t [PLANS-1:0] plans,
+    input logic alloc_valid,
+    input logic [PLAN_W-1:0] alloc_plan,
+    input logic [PLANS-1:0][PLANS-1:0] read_wait,
+    input slice_t [PLANS-1:0][PLANS-1:0] slices,
+    input logic check,
+    input logic compare_done,
+    input logic [PLAN_W-1:0] hazard_index,
+
+    // watermark gate of the act walker
+    input logic [LAYER_W-1:0] act_layer,
+    input logic act_load,
+    input logic gate_live,
+    input logic [PLAN_W-1:0] gate_plan,
+    input logic [LAYER_W-1:0] gate_layer,
+    input logic wm_valid,
+    input logic [LAYER_W-1:0] wm_layer,
+    input logic [MAP_W-1:0] wm_rows,
+    input logic [MAP_W:0] run_need
 );
 
   default clocking cb @(posedge clk);
@@ -77,6 +100,42 @@ module gw_seq_chk
 
   assert property (done_valid |-> done_layer == record_next);
 
+  // an older layer is compared without interruption
+  assert property (check && !compare_done |=> hazard_index == $past(hazard_index));
+
+  // slice entries join two allocated layers, the producer older and not also waited on
+  for (genvar i = 0; i < PLANS; i++) begin : g_reader
+    for (genvar p = 0; p < PLANS; p++) begin : g_producer
+      logic [LAYER_W-1:0] age;
+      logic signed [WM_GROUP_W+1:0] first_group;
+      logic signed [WM_GROUP_W+1:0] last_group;
+
+      assign age = plans[i].layer - plans[p].layer;
+      assign first_group = $signed({1'b0, slices[i][p].lo[CH_W-1:4]})
+          + $signed({slices[i][p].offset[WM_GROUP_W], slices[i][p].offset});
+      assign last_group = $signed({1'b0, slices[i][p].hi[CH_W-1:4] - (slices[i][p].hi[3:0] == '0)})
+          + $signed({slices[i][p].offset[WM_GROUP_W], slices[i][p].offset});
+
+      assert property (slices[i][p].on |-> alloc[i] && alloc[p] && i != p);
+      assert property (slices[i][p].on |-> !read_wait[i][p]);
+      assert property (slices[i][p].on && planned[i] && planned[p] |->
+          age != '0 && 32'(age) < PLANS);
+      assert property (slices[i][p].on && planned[i] && planned[p] |->
+          slices[i][p].lo < slices[i][p].hi && slices[i][p].hi <= plans[i].in_channels
+          && first_group >= 0 && last_group < $signed({2'b0, plans[p].groups}));
+      assert property (alloc_valid && 32'(alloc_plan) == p |-> !slices[i][p].on);
+    end
+  end
+
+  // a gating lookup names an older allocated layer, and a gated line waits for its rows
+  logic [LAYER_W-1:0] gate_age;
+
+  assign gate_age = act_layer - gate_layer;
+
+  assert property (gate_live |-> alloc[gate_plan] && gate_age != '0 && 32'(gate_age) < PLANS);
+  assert property (act_load && gate_live |->
+      wm_valid && wm_layer == gate_layer && (MAP_W + 1)'(wm_rows) >= run_need);
+
 endmodule
 
 bind gw_seq gw_seq_chk u_gw_seq_chk (
@@ -107,5 +166,24 @@ bind gw_seq gw_seq_chk u_gw_seq_chk (
     .seg_inflight(seg_inflight),
     .slots_held(u_write.push_ptr - u_write.retire_ptr),
     .tiles_ready(tiles_ready),
-    .tile_seq(u_compute.tile_seq)
+    .tile_seq(u_compute.tile_seq),
+    .alloc(alloc),
+    .planned(planned),
+    .plans(plans),
+    .alloc_valid(alloc_valid),
+    .alloc_plan(alloc_plan),
+    .read_wait(u_hazard.read_wait),
+    .slices(slices),
+    .check(check),
+    .compare_done(u_hazard.compare_done),
+    .hazard_index(u_hazard.hazard_index),
+    .act_layer(u_act.cur),
+    .act_load(u_act.load),
+    .gate_live(u_act.gate_live),
+    .gate_plan(u_act.gate_plan),
+    .gate_layer(u_act.gate_layer),
+    .wm_valid(wm_valid),
+    .wm_layer(wm_layer),
+    .wm_rows(wm_rows),
+    .run_need(u_act.run_need)
 );

@@ -352,8 +352,31 @@ module tb_seq;
   assign dma_ctl.err_resp  = RESP_SLVERR;
   assign dma_ctl.err_addr  = err_pulse_write ? err_write_addr : err_pulse_addr;
 
+  // hold the read port on the reader's first line until its first producer's slot is reused
+  // and the watermark has moved on to the next producer
+  bit hold_reads = 0;
+  bit holding = 0;
+  bit held_once = 0;
+  bit reuse_seen = 0;
+  int hold_since = 0;
+
   always @(posedge clk) begin
-    rd_req.ready <= ($urandom_range(99) >= rd_stall);
+    if (hold_reads && !held_once && rd_req.valid && rd_req.req.client == CLIENT_ACT &&
+        rd_req.req.layer == 2) begin
+      holding = 1;
+      held_once = 1;
+      hold_since = cycle;
+    end
+    if (holding && ((u_seq.planned[0] && u_seq.plans[0].layer == 4 && u_seq.wm_layer != 0) ||
+                    cycle - hold_since > 40000)) begin
+      reuse_seen = u_seq.plans[0].layer == 4 && u_seq.wm_layer != 0 && u_seq.u_act.gate_on &&
+          u_seq.u_act.gate_plan == 0;
+      holding = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_req.ready <= ($urandom_range(99) >= rd_stall) && !holding;
     fill_act.valid <= 1'b0;
     fill_wgt.valid <= 1'b0;
     fill_param.valid <= 1'b0;
@@ -1128,8 +1151,9 @@ module tb_seq;
       end
       // two producers write the channel halves of a planar tensor, one reader takes it
       // whole and one a slice across both halves; in test 26 the second producer gets a
-      // write error while the reader waits on its rows
-      23, 26: begin
+      // write error while the reader waits on its rows, and in test 27 the first producer's
+      // slot is taken by a new layer while the reader holds a lookup naming it
+      23, 26, 27: begin
         desc_t d;
         d = make_desc(0, KERNEL_3X3, 20, 14, 8, 32, 0, 0, 4'b1111, 0);
         d.out_base = 32'h0800_0021;
@@ -1159,7 +1183,11 @@ module tb_seq;
           exp_cause = '{CAUSE_OK, CAUSE_SLVERR, CAUSE_CANCELLED, CAUSE_OK};
         end
         descs.push_back(d);
-        expect_early = (test == 23);
+        if (test == 27) begin
+          descs.push_back(make_desc(4, KERNEL_3X3, 12, 10, 8, 16, 0, 0, 4'b1111, 0));
+          hold_reads = 1;
+        end
+        expect_early = (test != 26);
       end
 
       // row-interleaved tensor: a depthwise producer of 20 channels, a gap read from
@@ -1217,6 +1245,7 @@ module tb_seq;
     end
     check_written();
     if (expect_early && early_reads == 0) fail("no read started on a row watermark");
+    if (hold_reads && !reuse_seen) fail("producer slot not reused under a held lookup");
     if (bad_unused && unused_marked == 0) fail("no partial depthwise group loaded");
     $display(
         "idle array cycles: lines %0d weights %0d params %0d space %0d room %0d seg %0d other %0d",

@@ -253,3 +253,76 @@ and gw_post writes the maximum of each 2×2 block at column ``out_col / 2`` of
 the row at ``tag.out_addr`` when ``pool_row_odd`` is set. The output buffer port gives
 gw_post's own writes priority. Reads from gw_dma return in order with any
 latency and are never back-pressured.
+
+Ordering between layers
+-----------------------
+
+Up to four layers are in flight, each in the plan slot given by the low two
+bits of its layer number. When a layer is planned, gw_seq_hazard compares it
+with every older layer in flight, one layer at a time, and records the
+result in per-pair state that stays fixed until the older layer is released.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Pair state
+     - Set when the new layer
+     - Effect
+   * - ``read_wait``
+     - reads the older layer's output range without a match, or its weight or
+       parameter range meets that output range
+     - no read of the new layer before the older layer is released
+   * - slice entry
+     - reads the older layer's output range with a match
+     - line reads of the covered channels gated by row watermarks
+   * - ``write_done_wait``
+     - writes the older layer's output range
+     - no write before the older layer is released
+   * - ``write_read_wait``
+     - writes the older layer's input, weight or parameter range
+     - no write before the older layer has all its read data
+
+A slice entry holds the input channels ``[lo, hi)`` that the older layer
+writes and the group offset ``k / 16``, so input channel c reads output group
+``c / 16 + k / 16`` of the producer. The exact chain is the entry with k = 0
+and all channels.
+
+Match test
+~~~~~~~~~~
+
+A compare takes one cycle when the ranges do not meet or the widths, heights
+and pitches differ. Otherwise it takes 14 cycles. The first registers the
+base difference and its sign. Eleven shift-and-subtract steps then divide its
+magnitude by the channel pitch, and in the same steps two shift-and-add
+products form Co·CP and H·RP for the layout test. The last two cycles check
+that the remainder is zero, that k is a multiple of 16 below 1,024 in
+magnitude, and that the consumer's channels are inside the producer's or the
+joint tensor is planar (output span ≤ Co·CP) or row interleaved (joint span
+≤ H·RP). The spans are the closed ranges already held for the push checks,
+so no other product is needed. With three older layers in flight the checks
+add at most 42 cycles to planning, which overlaps the older layers' work.
+
+A compare whose older layer is released before it ends is dropped, because
+the slot can be reused by a younger layer that must never gate this one.
+
+Watermark gate
+~~~~~~~~~~~~~~
+
+gw_seq_write publishes, for the layer whose output slots are retiring, one
+watermark per output group: the output rows of that group whose write
+responses have all arrived. Slots retire in push order, so every layer older
+than the one retiring has completed.
+
+gw_seq_act issues the line requests of a run channel by channel. For the
+channel of the next request it looks up the youngest layer whose slice
+entry covers the channel and registers that plan slot and its producer group,
+so the gate in the issue cycle is one watermark read and one compare. A
+request waits while the producer is still allocated and either is not the
+layer retiring or has a watermark for the group below the run's last input
+row. Channels with no entry are not gated. A producer that is released
+clears its entries in the same cycle, so a stale lookup no longer gates.
+
+A failing producer is squashed together with every later layer, so its
+consumers are cancelled. A walker waiting on a watermark holds no request,
+and the flush at the end of the drain clears entries, watermarks and walkers.

@@ -526,18 +526,43 @@ its last beat has left the array and every write it issued is acknowledged.
 Several layers can be in flight: one draining its writes, one computing and one
 fetching.
 
-Layers that touch the same memory meet in these ways, with these outcomes:
+Layers that touch the same memory meet in these ways, with these outcomes.
+Two ranges overlap when their closed byte ranges, as defined for the push
+checks, intersect.
 
 * A layer that reads bytes which an earlier layer writes reads the earlier
-  layer's output. When a layer's input is exactly the output of an earlier
-  in-flight layer (same base, pitches and shape), the read of each input row
-  waits only until the producer's writes of that row are acknowledged. Any
-  other overlap waits until the earlier layer completes.
+  layer's output. If the read is of the layer's input tensor and the input is
+  matched to the earlier layer's output (below), each input row of a channel
+  that the earlier layer writes is read once the earlier layer's writes of
+  that row are acknowledged, without waiting for the earlier layer to
+  complete. Any other overlap of the input, weight or parameter range with an
+  earlier in-flight layer's output waits until that layer completes.
 * A layer that writes bytes which an earlier in-flight layer reads writes them
   only after that layer has received all its read data.
 * A layer that writes bytes which an earlier in-flight layer writes writes
   them only after that layer completes, so the later layer's value remains.
 * Reads of the same bytes by several layers are unordered.
+
+A layer's input (width W, height H, channel pitch CP, row pitch RP) is
+matched to the output of an earlier layer P (Co channels) when all of the
+following hold:
+
+* P's output has the same W, H, CP and RP.
+* The input base is P's output base plus k·CP, where k is a multiple of 16
+  from -1008 to 1008 (k is 0 when the bases are equal). Input channel c is
+  then P's output channel c + k.
+* Either every input channel is one of P's channels (0 ≤ k and
+  k + C ≤ Co), or the tensor of N channels from the lowest to the highest
+  channel of the two is planar (RP ≥ W and CP ≥ (H - 1)·RP + W) or row
+  interleaved (CP ≥ W and RP ≥ (N - 1)·CP + W).
+
+This covers a layer that reads its producer's output exactly, one that reads
+a 16-channel-aligned slice of it, and one whose input is concatenated from
+the outputs of several earlier layers. Input channels that a matched layer
+does not write are read from memory without waiting for it. When several
+matched in-flight layers write the same input channel, the read of a row
+waits for the writes of the latest of them, whose own writes of those bytes
+wait for the earlier ones to complete.
 
 Within a layer every output byte is written exactly once, and no byte outside
 the output tensor is changed.

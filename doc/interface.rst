@@ -654,3 +654,68 @@ The chained-layer target has one exception. When the consumer's first input
 rows come from the producer's last output slot, as when the producer is a
 single band of a single output-channel group, the gap is one write drain plus
 one read latency.
+
+Reduced configuration
+---------------------
+
+The block can be built with fewer lanes and smaller local stores, which is how
+the layout flow runs it (``make pnr``). Everything above describes the
+full-size block of 16 lanes. The reduced build sets these defines:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Define
+     - Full size
+     - Reduced
+     - Meaning
+   * - ``GW_LANES``
+     - 16
+     - 4
+     - lanes, which is the output channels of one group
+   * - ``GW_ACT_WORDS``
+     - 4,096
+     - 2,048
+     - activation line store, in 32-byte words
+   * - ``GW_WGT_WORDS``
+     - 1,024
+     - 256
+     - weight ring, in 32-byte words
+   * - ``GW_OBUF_WORDS``
+     - 1,024
+     - 256
+     - output buffer, in 32-byte words (64 per lane in both)
+   * - ``GW_ACC_PIXELS``
+     - 1,024
+     - 1,024
+     - accumulator store, in pixels
+
+With L lanes the interface differs from the full-size block in these points
+only. The store sizes are not visible at the ports and change only the
+performance.
+
+* An output-channel group is L channels. For 3×3 and 1×1 layers Co must be a
+  multiple of L (push check 5). A depthwise layer has ceil(C / L) groups, and
+  the last can be partial.
+* Co is at most 64·L, which is 256 with four lanes. A larger Co is refused by
+  push check 4, so a depthwise layer also has C at most 64·L. C of a 3×3 or
+  1×1 layer can still be up to 1,024.
+* A weight block holds the codes of L lanes. It is L·72 bytes for 3×3 and 1×1
+  (288 with four lanes) and L·18 bytes for depthwise (72 with four lanes).
+  The chunks, the code index within a block and the order of the blocks are
+  as in the full-size table, and lane l of group g is output channel L·g + l.
+  Blocks are packed back to back, so block (g, k) starts at
+  ``WGT_BASE + (g * chunks + k) * block_bytes`` and the blob is
+  groups · chunks · block_bytes long.
+* The parameter table holds L records per group, L·16 bytes (64 with four
+  lanes). The record of output channel c stays at ``PARAM_BASE + 16c``. A
+  partial depthwise group still has L records, and the range used by push
+  checks 8 and 9 is L·16 bytes per group.
+* The array forms L·36 weight terms per cycle, so a layer takes about 16 / L
+  times as many beats. The performance targets apply to the full-size block
+  only.
+
+Below 16 lanes a depthwise block is not a whole number of 32-byte store
+words. The block is fetched as one read of exactly its own bytes into whole
+words of the weight ring, and the rest of its last word is neither checked
+nor used, so the blob needs no padding between blocks.

@@ -302,9 +302,19 @@ def main():
     parser.add_argument("--design", action="append", default=[],
                         help="file list or source to build instead of the design lists")
     parser.add_argument("--list", action="store_true", help="list the selected cases and stop")
+    parser.add_argument("--define", action="append", default=[], metavar="NAME=VALUE",
+                        help="Verilog define for the build, which then goes to its own folder")
+    parser.add_argument("--cases", help="case folder to use instead of dv/tests/cases")
     args = parser.parse_args()
 
+    global CASES
+    if args.cases:
+        CASES = Path(args.cases).resolve()
     build_dir = ROOT / "build" / ("tb_cov" if args.coverage else "tb")
+    if args.define:
+        args.design = (args.design or DESIGN_LISTS) + [f"+define+{name}" for name in args.define]
+        digest = zlib.crc32(" ".join(args.define).encode())
+        build_dir = build_dir.with_name(f"{build_dir.name}_{digest:08x}")
     cases = [] if args.stim else load_cases(args.accuracy)
     for stim in args.stim:
         path = Path(stim).resolve()

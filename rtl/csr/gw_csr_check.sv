@@ -65,12 +65,11 @@ module gw_csr_check
   localparam int QUOTIENT_W = 5;
   localparam int REMAINDER_W = CH_W + 1;
   localparam int WIDE_CHUNK = 36;
-  localparam int BLOCK_SHIFT = 7;
-  localparam int DW_BLOCK_SHIFT = 5;
+  localparam int BLOCK_SHIFT = GROUP_SHIFT + 3;
+  localparam int DW_BLOCK_SHIFT = GROUP_SHIFT + 1;
   localparam logic [WGT_LEN_W-1:0] BLOCK_MASK = WGT_LEN_W'(2 ** BLOCK_SHIFT - 1);
   localparam logic [WGT_LEN_W-1:0] DW_BLOCK_MASK = WGT_LEN_W'(2 ** DW_BLOCK_SHIFT - 1);
-  localparam int GROUP_SHIFT = 4;
-  localparam int PARAM_GROUP_SHIFT = 8;
+  localparam int PARAM_GROUP_SHIFT = GROUP_SHIFT + 4;
   localparam int COUNT_W = 4;
 
   typedef enum logic [2:0] {
@@ -231,14 +230,14 @@ module gw_csr_check
           || (kernel == KERNEL_NONE);
       bad_limit <= (width == '0) || (32'(width) > MAP_MAX) || (height == '0)
           || (32'(height) > MAP_MAX) || (in_chans == '0) || (32'(in_chans) > CH_MAX)
-          || (out_chans == '0) || (32'(out_chans) > CH_MAX);
+          || (out_chans == '0) || (32'(out_chans) > OUT_CH_MAX);
       bad_channels <= is_dw ? (out_chans != in_chans) : (out_chans[GROUP_SHIFT-1:0] != '0);
       bad_pad <= is_1x1 && (pad_top || pad_bottom || pad_left || pad_right);
       span_h <= SPAN_W'(height) + SPAN_W'(pad_top) + SPAN_W'(pad_bottom)
           - (is_1x1 ? SPAN_W'(1) : SPAN_W'(3));
       span_w <= SPAN_W'(width) + SPAN_W'(pad_left) + SPAN_W'(pad_right)
           - (is_1x1 ? SPAN_W'(1) : SPAN_W'(3));
-      groups <= is_dw ? GROUPS_W'(((CH_W + 1)'(in_chans) + (CH_W + 1)'(15)) >> GROUP_SHIFT)
+      groups <= is_dw ? GROUPS_W'(((CH_W + 1)'(in_chans) + (CH_W + 1)'(LANES - 1)) >> GROUP_SHIFT)
           : GROUPS_W'(out_chans >> GROUP_SHIFT);
     end
   end

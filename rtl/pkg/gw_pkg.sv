@@ -12,6 +12,10 @@ package gw_pkg;
   localparam int GENS = LANES * TAPS;
   localparam int MULTIPLES = 4;
 
+  // an output-channel group is one channel per lane, and a layer has at most 64 groups
+  localparam int GROUP_SHIFT = $clog2(LANES);
+  localparam int GROUPS_MAX = 64;
+
   // arithmetic widths
   localparam int ACT_W = 8;
   localparam int DIFF_W = 9;
@@ -62,7 +66,8 @@ package gw_pkg;
 `endif
   localparam int WGT_AW = $clog2(WGT_WORDS);
   localparam int WGT_BLOCK_WORDS = LANES * TERMS * (CODE_W / 8) / WORD_BYTES;
-  localparam int WGT_DW_BLOCK_WORDS = LANES * TAPS * (CODE_W / 8) / WORD_BYTES;
+  localparam int WGT_DW_BLOCK_BYTES = LANES * TAPS * (CODE_W / 8);
+  localparam int WGT_DW_BLOCK_WORDS = (WGT_DW_BLOCK_BYTES + WORD_BYTES - 1) / WORD_BYTES;
 
   // output buffer
 `ifdef GW_OBUF_WORDS
@@ -97,6 +102,7 @@ package gw_pkg;
   localparam int MAP_MAX = 512;
   localparam int CH_W = 11;
   localparam int CH_MAX = 1024;
+  localparam int OUT_CH_MAX = (GROUPS_MAX * LANES < CH_MAX) ? GROUPS_MAX * LANES : CH_MAX;
   localparam int TAG_W = 16;
   localparam int ROWS_W = 10;
   localparam int ROW_BYTES_W = 16;

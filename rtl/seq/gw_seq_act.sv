@@ -153,7 +153,7 @@ module gw_seq_act
   assign band_start = (state == A_BAND);
 
   // the producer group of this channel must have written the rows of the run
-  assign chain_group = WM_GROUP_W'((block_first + chan) >> 4);
+  assign chain_group = WM_GROUP_W'((block_first + chan) >> GROUP_SHIFT);
   assign chain_ok = !chain_on[cur[PLAN_W-1:0]] || !alloc[chain_plan[cur[PLAN_W-1:0]]]
       || (wm_valid && wm_layer == plans[chain_plan[cur[PLAN_W-1:0]]].layer
       && (MAP_W + 1)'(wm_rows) >= run_need);

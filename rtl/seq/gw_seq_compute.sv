@@ -413,7 +413,7 @@ module gw_seq_compute
             visit <= visit + 1'b1;
             if (!group_last) begin
               group <= group + 1'b1;
-              group_addr <= group_addr + (p.out_ch_pitch << 4);
+              group_addr <= group_addr + (p.out_ch_pitch << GROUP_SHIFT);
               if (is_dw) begin
                 block_first <= block_first + p.block_chans;
                 rep_end <= rep_end + CH_W'(CHUNK_DW);

@@ -234,8 +234,8 @@ module gw_seq_fetch
             p_req.pitch <= ADDR_W'(PARAM_GROUP_BYTES);
             p_req.dest <= STORE_AW'(p_visit[PSLOT_W-1:0]) << $clog2(PARAM_GROUP_WORDS);
             p_chans[p_visit[PSLOT_W-1:0]] <= (pp.kernel == KERNEL_DW3X3 &&
-                pp.in_channels - (CH_W'(p_group) << 4) < CH_W'(LANES)) ?
-                OUT_CH_W'(pp.in_channels - (CH_W'(p_group) << 4)) : OUT_CH_W'(LANES);
+                pp.in_channels - (CH_W'(p_group) << GROUP_SHIFT) < CH_W'(LANES)) ?
+                OUT_CH_W'(pp.in_channels - (CH_W'(p_group) << GROUP_SHIFT)) : OUT_CH_W'(LANES);
             p_visit <= p_visit + 1'b1;
             param_issued <= param_issued + 1'b1;
             p_addr <= p_addr + ADDR_W'(PARAM_GROUP_BYTES);

@@ -22,7 +22,7 @@ package gw_seq_pkg;
   localparam int OUT_SLOT_W = $clog2(OUT_SLOTS);
   localparam int MILESTONES = 16;
   localparam int BLOCKS_AHEAD = (WGT_WORDS / WGT_BLOCK_WORDS < 16) ? WGT_WORDS / WGT_BLOCK_WORDS : 16;
-  localparam int MAX_GROUPS = CH_MAX / 16;
+  localparam int MAX_GROUPS = GROUPS_MAX;
   localparam int WM_GROUP_W = $clog2(MAX_GROUPS);
 
   // quiet cycles after the last beat before the compute pipeline counts as empty
@@ -31,7 +31,6 @@ package gw_seq_pkg;
 
   // request sizes
   localparam int WGT_BLOCK_BYTES = WGT_BLOCK_WORDS * WORD_BYTES;
-  localparam int WGT_DW_BLOCK_BYTES = WGT_DW_BLOCK_WORDS * WORD_BYTES;
   localparam int PARAM_GROUP_BYTES = PARAM_GROUP_WORDS * WORD_BYTES;
   localparam int RUN_BYTES_MIN = 512;
   localparam int SLOT_BYTES_MIN = 512;

@@ -460,7 +460,7 @@ module gw_seq_plan
         pl.out_width <= d.out_width;
         pl.line_words <= LINE_WORDS_W'(((MAP_W + 1)'(d.in_width) + (MAP_W + 1)'(31)) >> 5);
         pl.out_words <= LINE_WORDS_W'(((MAP_W + 1)'(d.out_width) + (MAP_W + 1)'(31)) >> 5);
-        pl.groups <= is_dw ? GROUP_W'((d.in_channels + CH_W'(15)) >> 4) : GROUP_W'(d.out_channels >> 4);
+        pl.groups <= is_dw ? GROUP_W'((d.in_channels + CH_W'(LANES - 1)) >> GROUP_SHIFT) : GROUP_W'(d.out_channels >> GROUP_SHIFT);
         pl.line_pitch <= (is_1x1 && d.stride2) ? (d.in_row_pitch << 1) : d.in_row_pitch;
       end
 

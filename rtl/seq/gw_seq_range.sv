@@ -45,8 +45,8 @@ module gw_seq_range
 
   assign is_1x1 = (desc.kernel == KERNEL_1X1);
   assign is_dw = (desc.kernel == KERNEL_DW3X3);
-  assign groups = is_dw ? GROUP_W'((desc.in_channels + CH_W'(15)) >> 4) :
-      GROUP_W'(desc.out_channels >> 4);
+  assign groups = is_dw ? GROUP_W'((desc.in_channels + CH_W'(LANES - 1)) >> GROUP_SHIFT) :
+      GROUP_W'(desc.out_channels >> GROUP_SHIFT);
   assign done = (state == R_DONE);
 
   // closed byte ranges with one add per step

@@ -14,6 +14,12 @@ module gw_wgt
   localparam int WORD_COUNT_W = $clog2(WGT_BLOCK_WORDS + 1);
   localparam int WORD_INDEX_W = $clog2(WGT_BLOCK_WORDS);
 
+  // Below 16 lanes a depthwise block ends inside a word. The rest of that word is not
+  // fetched, so its codes are undefined and are neither checked nor loaded.
+  localparam int DW_TAIL_CODES = (LANES * TAPS) % CODES_PER_WORD;
+  localparam logic [CODES_PER_WORD-1:0] DW_TAIL_SKIP =
+      (DW_TAIL_CODES == 0) ? '0 : ~CODES_PER_WORD'((1 << DW_TAIL_CODES) - 1);
+
   // enough entries for a ring full of depthwise blocks, so the FIFO never holds back the fill
   localparam int BLOCK_SLOTS = WGT_WORDS / WGT_DW_BLOCK_WORDS;
   localparam int BLOCK_COUNT_W = $clog2(BLOCK_SLOTS + 1);
@@ -30,6 +36,7 @@ module gw_wgt
   logic fill_turn;
   logic [WGT_AW-1:0] fill_addr;
   logic [CODES_PER_WORD-1:0] code_ok;
+  logic dw_tail;
   logic word_bad;
   logic [WORD_COUNT_W-1:0] fill_words;
   logic [WGT_AW-1:0] fill_start;
@@ -103,7 +110,8 @@ module gw_wgt
     assign code_ok[c] = code_legal(fill.data[c*CODE_W+:CODE_W]);
   end
 
-  assign word_bad = !(&code_ok);
+  assign dw_tail  = fill.req_end && (fill_words == WORD_COUNT_W'(WGT_DW_BLOCK_WORDS - 1));
+  assign word_bad = !(&(code_ok | (dw_tail ? DW_TAIL_SKIP : '0)));
 
   // ring port, a waiting fill word goes ahead of the next copy read
   assign fill.ready = block_in_ready && (!copy_active || fill_turn);

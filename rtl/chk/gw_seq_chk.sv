@@ -107,14 +107,14 @@ module gw_seq_chk
   for (genvar i = 0; i < PLANS; i++) begin : g_reader
     for (genvar p = 0; p < PLANS; p++) begin : g_producer
       logic [LAYER_W-1:0] age;
-      logic signed [WM_GROUP_W+1:0] first_group;
-      logic signed [WM_GROUP_W+1:0] last_group;
+      logic signed [OFFSET_W:0] first_group;
+      logic signed [OFFSET_W:0] last_group;
 
       assign age = plans[i].layer - plans[p].layer;
-      assign first_group = $signed({1'b0, slices[i][p].lo[CH_W-1:4]})
-          + $signed({slices[i][p].offset[WM_GROUP_W], slices[i][p].offset});
-      assign last_group = $signed({1'b0, slices[i][p].hi[CH_W-1:4] - (slices[i][p].hi[3:0] == '0)})
-          + $signed({slices[i][p].offset[WM_GROUP_W], slices[i][p].offset});
+      assign first_group = $signed((OFFSET_W + 1)'(slices[i][p].lo >> GROUP_SHIFT))
+          + $signed({slices[i][p].offset[OFFSET_W-1], slices[i][p].offset});
+      assign last_group = $signed((OFFSET_W + 1)'((slices[i][p].hi - 1'b1) >> GROUP_SHIFT))
+          + $signed({slices[i][p].offset[OFFSET_W-1], slices[i][p].offset});
 
       assert property (slices[i][p].on |-> alloc[i] && alloc[p] && i != p);
       assert property (slices[i][p].on |-> !read_wait[i][p]);
@@ -122,7 +122,7 @@ module gw_seq_chk
           age != '0 && 32'(age) < PLANS);
       assert property (slices[i][p].on && planned[i] && planned[p] |->
           slices[i][p].lo < slices[i][p].hi && slices[i][p].hi <= plans[i].in_channels
-          && first_group >= 0 && last_group < $signed({2'b0, plans[p].groups}));
+          && first_group >= 0 && last_group < $signed((OFFSET_W + 1)'(plans[p].groups)));
       assert property (alloc_valid && 32'(alloc_plan) == p |-> !slices[i][p].on);
     end
   end

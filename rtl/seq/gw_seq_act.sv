@@ -179,7 +179,7 @@ module gw_seq_act
       if (row[index].on && channel >= row[index].lo && channel < row[index].hi) begin
         found = 1'b1;
         producer = index;
-        group = WM_GROUP_W'(channel[CH_W-1:4] + row[index].offset);
+        group = WM_GROUP_W'(OFFSET_W'(channel >> GROUP_SHIFT) + row[index].offset);
       end
     end
   endfunction

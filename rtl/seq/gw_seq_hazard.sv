@@ -178,7 +178,7 @@ module gw_seq_hazard
       logic planar;
       logic interleaved;
       logic [CH_W:0] produced;
-      aligned = quotient[3:0] == '0 && !quotient[QUOTIENT_W-1];
+      aligned = quotient[GROUP_SHIFT-1:0] == '0 && !quotient[QUOTIENT_W-1];
       produced = {1'b0, out_channels[hazard_index]};
       contained = !negative && {1'b0, quotient} + {1'b0, cand.in_channels} <= produced;
       planar = cand.in_row_pitch >= ADDR_W'(cand.in_width) && out_span <= chan_product;
@@ -195,8 +195,8 @@ module gw_seq_hazard
       end else begin
         match_slice.hi <= '0;
       end
-      match_slice.offset <= negative ? -(WM_GROUP_W + 1)'(quotient[QUOTIENT_W-2:4]) :
-          (WM_GROUP_W + 1)'(quotient[QUOTIENT_W-2:4]);
+      match_slice.offset <= negative ? -OFFSET_W'(quotient[QUOTIENT_W-2:GROUP_SHIFT]) :
+          OFFSET_W'(quotient[QUOTIENT_W-2:GROUP_SHIFT]);
     end
   end
 

@@ -771,7 +771,7 @@ module tb_seq;
       if (chp == 0 || diff % chp != 0) return 0;
       offset = int'(diff / chp);
     end
-    if (offset % 16 != 0 || offset >= 1024 || offset <= -1024) return 0;
+    if (offset % LANES != 0 || offset >= 1024 || offset <= -1024) return 0;
     if (offset >= 0 && offset + d.in_channels <= p.out_channels) return 1;
     low = (offset < 0) ? offset : 0;
     high = (offset + d.in_channels > p.out_channels) ? offset + d.in_channels : p.out_channels;

@@ -94,6 +94,7 @@ module gw_seq_plan
   logic block_mode;
   logic is_1x1;
   logic is_dw;
+  logic [CH_W-1:0] block_most;
   logic [WIDE_W-1:0] q;
   logic [WIDE_W-1:0] hq;
   logic [WIDE_W-1:0] row_step;
@@ -249,7 +250,7 @@ module gw_seq_plan
             state <= P_UNIT;
           end else begin
             mul_a <= WIDE_W'(mul_acc);
-            mul_b <= is_dw ? CH_W'(CHUNK_DW) : d.in_channels;
+            mul_b <= is_dw ? CH_W'(CHUNK_DW) : block_most;
             mul_acc <= '0;
             ret <= P_TS;
             state <= P_MUL;
@@ -416,6 +417,12 @@ module gw_seq_plan
   // plan fields and search registers, filled as the steps run
   assign is_1x1 = (d.kernel == KERNEL_1X1);
   assign is_dw = (d.kernel == KERNEL_DW3X3);
+
+  // A 3x3 layer of one output group takes blocks of one group of channels. Its tiles are
+  // fetched once either way, and a reader of a concatenated input can then compute the
+  // blocks of finished producers while the last producer's rows are still being written.
+  assign block_most = (!is_1x1 && !is_dw && d.out_channels == CH_W'(LANES)
+      && d.in_channels > CH_W'(LANES)) ? CH_W'(LANES) : d.in_channels;
   assign rows_out = d.pool ? (pl.band_rows >> 1) : pl.band_rows;
 
   // tile rows of a band, clipped to the map
@@ -503,7 +510,7 @@ module gw_seq_plan
       // channel block, a multiple of the chunk
       P_CS: begin
         pl.chan_stride <= ACT_AW'(mul_acc);
-        pl.block_chans <= is_dw ? CH_W'(CHUNK_DW) : d.in_channels;
+        pl.block_chans <= is_dw ? CH_W'(CHUNK_DW) : block_most;
         unit <= is_1x1 ? ((mul_acc << 5) + (mul_acc << 2)) : (mul_acc << 2);
       end
 
@@ -527,7 +534,7 @@ module gw_seq_plan
       P_K_FIT: begin
         logic [WIDE_W-1:0] chans;
         chans = is_1x1 ? ((WIDE_W'(fit) << 5) + (WIDE_W'(fit) << 2)) : (WIDE_W'(fit) << 2);
-        pl.block_chans <= (chans >= WIDE_W'(d.in_channels)) ? d.in_channels : CH_W'(chans);
+        pl.block_chans <= (chans >= WIDE_W'(block_most)) ? block_most : CH_W'(chans);
       end
 
       P_TS: begin

@@ -674,8 +674,11 @@ handshake stalled with probability 0.1 per cycle.
      - gap at most 64 cycles
    * - two back-to-back chained layers (the first writes the second's input)
      - gap at most 64 cycles
+   * - a layer whose input is matched to the outputs of the two layers before
+       it, gap from the second of them
+     - gap at most 64 cycles
 
-The chained-layer target has one exception. When the consumer's first input
+The last two targets have one exception. When the consumer's first input
 rows come from the producer's last output slot, as when the producer is a
 single band of a single output-channel group, the gap is one write drain plus
 one read latency.

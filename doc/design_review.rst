@@ -4,6 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. Rows 1 to 9 come from that review,
 and rows 10 to 14 from a second reading of the plan against the requirements.
+Rows 15 and 16 come from the review of the change that lets a layer start on
+the row watermarks of channel slices and concatenated inputs.
 The plan was fixed for every case below except where the fix column says
 otherwise. The last column names the test or run that covers the case. Test names
 are case files in ``dv/tests/cases`` run by ``make test``, or unit testbench
@@ -132,6 +134,35 @@ targets.
        it whole. The row watermarks apply only to an exact chain, so the third
        layer waits for the second to complete, about 1,000 idle cycles.
      - medium
-     - Not yet fixed. Watermarks per producer for channel-aligned slices of
-       the input are the planned fix.
-     - ``perf_concat_gap`` (``make perf``). Result in the known issues.
+     - A reader whose input is matched to the outputs of older layers gates
+       each line on the row watermark of the producer of its channel (rows 15
+       and 16).
+     - ``perf_concat_gap`` (``make perf``). Pass, gap 0.
+   * - 15
+     - A reader looks up the producer of its next line (channel 40, producer
+       in plan slot 2) and then stalls. The producer completes and is
+       released, and slot 2 takes a layer younger than the reader. The stale
+       lookup finds the slot allocated and not retiring, so the reader waits
+       for a layer that cannot retire before it, and the engine hangs.
+     - high
+     - The lookup keeps the producer's layer number. A line is gated only
+       while the slot is allocated, still holds that layer, and the reader's
+       slice entry for it is set (entries are cleared on release). An
+       assertion checks that a gating lookup names an allocated layer older
+       than the reader.
+     - Unit sequencer test 27 (``make unit-seq``) holds the read port on the
+       reader's first line until the producer's slot holds a new layer and the
+       watermark has moved on. Pass. Run on a copy without the two checks, it
+       hangs.
+   * - 16
+     - ``perf_concat_gap``. The second writer computes both of its output
+       groups over the whole 28×28 map, so rows 0 to 4 of its last group are
+       final only in its last pass. A reader whose first tile holds all 64
+       channels waits for that slot to be written and read back, about 1,000
+       idle cycles with watermarks alone.
+     - medium
+     - A 3×3 layer of one output group is planned in blocks of one group of
+       input channels. Its tiles are fetched once either way, and the reader
+       computes channels 0 to 47 while the last 16 wait on the watermark.
+     - ``perf_concat_gap`` (``make perf``). Pass, gap 0 (990 with watermarks
+       alone). Unit sequencer test 23 (gap 924 before the change, 0 after).

@@ -29,6 +29,9 @@ and tensors move through the block's own 128-bit AXI4 manager.
 - Per-channel bias, four-term power-of-two scale, right shift, round half away
   from zero, output zero point, clamp, saturation count, 2×2 max pooling.
 - Any byte alignment of bases and pitches, planar or row-interleaved tensors.
+- A layer whose input is an earlier layer's output, a 16-channel-aligned
+  slice of it, or a concatenation of several such outputs reads each input
+  row as soon as its writes are acknowledged.
 - Eight-entry descriptor queue with push-time checks, in-order completion
   records with cycle counts, done and error interrupts, error log and abort.
 - AXI4: 16 reads and 8 writes outstanding, bursts up to 32 and 64 beats,
@@ -85,7 +88,7 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Gap, chained 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_chain_56x56`) |
 | Gap, two depthwise 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_dw_back_to_back`) |
 | Gap, two 1×1 14×14 layers of eight groups | ≤ 64 cycles | 0 | `make perf` (`perf_param_gap_1x1`) |
-| Gap, reader of a tensor written by two layers | ≤ 64 cycles | 3,637 | `make perf` (`perf_concat_gap`) |
+| Gap, reader of a tensor written by two layers | ≤ 64 cycles | 0 | `make perf` (`perf_concat_gap`) |
 | Accuracy, 40 layers against onnxruntime float Conv, within 1 LSB | ≥ 99.5% | 100% (71,960 outputs) | `make accuracy` |
 | RTL line coverage, top-level cases | ≥ 90% | 98.6% (2,926 of 2,969) | `make coverage` |
 | RTL branch coverage, top-level cases | ≥ 90% | 97.2% (1,127 of 1,159) | `make coverage` |
@@ -117,9 +120,9 @@ yet built, or a weakness found by review. Failing cases are also listed in
   output slots and AW issue ahead of the W data were tried and moved it by
   about one point. Longer requests, or tapered read runs and slots at the end
   of the layer, are the next steps.
-- A layer that reads a tensor assembled by several earlier layers waits until
-  the last of them completes, because the row watermarks apply only to an
-  exact chain (`perf_concat_gap`, 3,637 cycles against 64).
+- Layers that write channel slices of one row-interleaved tensor have
+  overlapping byte ranges, so the second writes only after the first
+  completes. The reader of such a tensor still starts on the row watermarks.
 - Cover points: 115 of 120 covergroup bins are hit. Widths 64 to 511, C = 1
   and 64-beat write bursts are not reached by the current cases, and two
   crosses of 1×1 with padding can never be hit because such pushes are

@@ -296,8 +296,8 @@ and pitches differ. Otherwise it takes 14 cycles. The first registers the
 base difference and its sign. Eleven shift-and-subtract steps then divide its
 magnitude by the channel pitch, and in the same steps two shift-and-add
 products form Co·CP and H·RP for the layout test. The last two cycles check
-that the remainder is zero, that k is a multiple of 16 below 1,024 in
-magnitude, and that the consumer's channels are inside the producer's or the
+that the remainder is zero, that k is a multiple of the group size (16
+channels, or the lane count of a reduced build) below 1,024 in magnitude, and that the consumer's channels are inside the producer's or the
 joint tensor is planar (output span ≤ Co·CP) or row interleaved (joint span
 ≤ H·RP). The spans are the closed ranges already held for the push checks,
 so no other product is needed. With three older layers in flight the checks
@@ -322,6 +322,12 @@ request waits while the producer is still allocated and either is not the
 layer retiring or has a watermark for the group below the run's last input
 row. Channels with no entry are not gated. A producer that is released
 clears its entries in the same cycle, so a stale lookup no longer gates.
+
+Lines are issued in tile order, so a line held by the gate also holds the
+lines behind it. A 3×3 layer of one output group is therefore planned in
+channel blocks of one group. Its tiles are fetched once either way, and a
+reader of a concatenated input computes the blocks whose producers are done
+while the last producer's rows are still being written.
 
 A failing producer is squashed together with every later layer, so its
 consumers are cancelled. A walker waiting on a watermark holds no request,

@@ -67,6 +67,7 @@ module tb_seq;
   bit hold_last = 0;
   bit bad_unused = 0;
   bit expect_early = 0;
+  int expect_early_layer = -1;
   cause_e exp_cause[$];
   int flushes = 0;
 
@@ -781,6 +782,7 @@ module tb_seq;
 
   // a read of an earlier layer output waits for its rows, or for its completion
   int early_reads = 0;
+  int early_by[int];
 
   function automatic void check_read_order(int index, rd_req_t q);
     desc_t  d;
@@ -803,6 +805,7 @@ module tb_seq;
           end
           if (c + offset >= 0 && c + offset < p.out_channels) begin
             early_reads++;
+            early_by[index] = early_by.exists(index) ? early_by[index] + 1 : 1;
             for (int r = 0; r < q.rows; r++) begin
               string key;
               key = $sformatf("%0d/%0d/%0d", p.tag, c + offset,
@@ -1220,7 +1223,10 @@ module tb_seq;
         descs.push_back(d);
         d = make_desc(1, KERNEL_1X1, 16, 9, 32, 16, 0, 0, 4'b0000, 1);
         d.in_base = 32'h0c00_0007 + 16 * 144;
+        // the weight blob (one 1,152-byte block) ends on the byte before the producer's output
+        d.wgt_base = 32'h0c00_0007 - 1152;
         descs.push_back(d);
+        expect_early_layer = 1;
         d = make_desc(2, KERNEL_3X3, 16, 9, 8, 32, 0, 0, 4'b1111, 1);
         d.out_base = 32'h0e00_0009;
         descs.push_back(d);
@@ -1245,6 +1251,8 @@ module tb_seq;
     end
     check_written();
     if (expect_early && early_reads == 0) fail("no read started on a row watermark");
+    if (expect_early_layer >= 0 && !early_by.exists(expect_early_layer))
+      fail($sformatf("layer %0d started no read on a row watermark", expect_early_layer));
     if (hold_reads && !reuse_seen) fail("producer slot not reused under a held lookup");
     if (bad_unused && unused_marked == 0) fail("no partial depthwise group loaded");
     $display(

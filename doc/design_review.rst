@@ -165,4 +165,5 @@ targets.
        input channels. Its tiles are fetched once either way, and the reader
        computes channels 0 to 47 while the last 16 wait on the watermark.
      - ``perf_concat_gap`` (``make perf``). Pass, gap 0 (990 with watermarks
-       alone). Unit sequencer test 23 (gap 924 before the change, 0 after).
+       alone). Unit sequencer test 23 (gap 924 before the change, 0 after,
+       also 0 with read and write latency fixed at 50 and at 300).

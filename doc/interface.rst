@@ -549,8 +549,8 @@ following hold:
 
 * P's output has the same W, H, CP and RP.
 * The input base is P's output base plus k·CP, where k is a multiple of 16
-  from -1008 to 1008 (k is 0 when the bases are equal). Input channel c is
-  then P's output channel c + k.
+  and lies between -1,024 and 1,024, exclusive (k is 0 when the bases are
+  equal). Input channel c is then P's output channel c + k.
 * Either every input channel is one of P's channels (0 ≤ k and
   k + C ≤ Co), or the tensor of N channels from the lowest to the highest
   channel of the two is planar (RP ≥ W and CP ≥ (H - 1)·RP + W) or row

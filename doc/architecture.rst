@@ -285,8 +285,8 @@ result in per-pair state that stays fixed until the older layer is released.
 
 A slice entry holds the input channels ``[lo, hi)`` that the older layer
 writes and the group offset ``k / 16``, so input channel c reads output group
-``c / 16 + k / 16`` of the producer. The exact chain is the entry with k = 0
-and all channels.
+``c / 16 + k / 16`` of the producer (16 is the lane count, 4 in the reduced
+build). The exact chain is the entry with k = 0 and all channels.
 
 Match test
 ~~~~~~~~~~
@@ -296,10 +296,10 @@ and pitches differ. Otherwise it takes 14 cycles. The first registers the
 base difference and its sign. Eleven shift-and-subtract steps then divide its
 magnitude by the channel pitch, and in the same steps two shift-and-add
 products form Co·CP and H·RP for the layout test. The last two cycles check
-that the remainder is zero, that k is a multiple of the group size (16
-channels, or the lane count of a reduced build) below 1,024 in magnitude, and that the consumer's channels are inside the producer's or the
-joint tensor is planar (output span ≤ Co·CP) or row interleaved (joint span
-≤ H·RP). The spans are the closed ranges already held for the push checks,
+that the remainder is zero, that k is a multiple of the lane count below
+1,024 in magnitude, and that the consumer's channels are inside the
+producer's or the joint tensor is planar (output span ≤ Co·CP) or row
+interleaved (joint span ≤ H·RP). The spans are the closed ranges already held for the push checks,
 so no other product is needed. With three older layers in flight the checks
 add at most 42 cycles to planning, which overlaps the older layers' work.
 
@@ -316,12 +316,17 @@ than the one retiring has completed.
 
 gw_seq_act issues the line requests of a run channel by channel. For the
 channel of the next request it looks up the youngest layer whose slice
-entry covers the channel and registers that plan slot and its producer group,
-so the gate in the issue cycle is one watermark read and one compare. A
-request waits while the producer is still allocated and either is not the
-layer retiring or has a watermark for the group below the run's last input
-row. Channels with no entry are not gated. A producer that is released
-clears its entries in the same cycle, so a stale lookup no longer gates.
+entry covers the channel and registers that plan slot, the producer's layer
+number and its output group, so the gate in the issue cycle is one watermark
+read and one compare. A request waits while the producer is still in flight
+and either is not the layer retiring or has a watermark for the group below
+the run's last input row. Channels with no entry are not gated.
+
+The registered lookup can outlive its producer, for example while the request
+before it waits for the read port, and the slot can by then hold a younger
+layer. The lookup therefore gates only while its slot is allocated, holds the
+same layer number, and still has the reader's slice entry, which is cleared
+in the cycle the producer is released.
 
 Lines are issued in tile order, so a line held by the gate also holds the
 lines behind it. A 3×3 layer of one output group is therefore planned in
@@ -330,5 +335,5 @@ reader of a concatenated input computes the blocks whose producers are done
 while the last producer's rows are still being written.
 
 A failing producer is squashed together with every later layer, so its
-consumers are cancelled. A walker waiting on a watermark holds no request,
-and the flush at the end of the drain clears entries, watermarks and walkers.
+consumers are cancelled. A walker waiting on a watermark holds no request
+that the drain waits for, and the flush at the end of the drain clears entries, watermarks and walkers.

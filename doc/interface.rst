@@ -526,18 +526,43 @@ its last beat has left the array and every write it issued is acknowledged.
 Several layers can be in flight: one draining its writes, one computing and one
 fetching.
 
-Layers that touch the same memory meet in these ways, with these outcomes:
+Layers that touch the same memory meet in these ways, with these outcomes.
+Two ranges overlap when their closed byte ranges, as defined for the push
+checks, intersect.
 
 * A layer that reads bytes which an earlier layer writes reads the earlier
-  layer's output. When a layer's input is exactly the output of an earlier
-  in-flight layer (same base, pitches and shape), the read of each input row
-  waits only until the producer's writes of that row are acknowledged. Any
-  other overlap waits until the earlier layer completes.
+  layer's output. If the read is of the layer's input tensor and the input is
+  matched to the earlier layer's output (below), each input row of a channel
+  that the earlier layer writes is read once the earlier layer's writes of
+  that row are acknowledged, without waiting for the earlier layer to
+  complete. Any other overlap of the input, weight or parameter range with an
+  earlier in-flight layer's output waits until that layer completes.
 * A layer that writes bytes which an earlier in-flight layer reads writes them
   only after that layer has received all its read data.
 * A layer that writes bytes which an earlier in-flight layer writes writes
   them only after that layer completes, so the later layer's value remains.
 * Reads of the same bytes by several layers are unordered.
+
+A layer's input (width W, height H, channel pitch CP, row pitch RP) is
+matched to the output of an earlier layer P (Co channels) when all of the
+following hold:
+
+* P's output has the same W, H, CP and RP.
+* The input base is P's output base plus k·CP, where k is a multiple of 16
+  and lies between -1,024 and 1,024, exclusive (k is 0 when the bases are
+  equal). Input channel c is then P's output channel c + k.
+* Either every input channel is one of P's channels (0 ≤ k and
+  k + C ≤ Co), or the tensor of N channels from the lowest to the highest
+  channel of the two is planar (RP ≥ W and CP ≥ (H - 1)·RP + W) or row
+  interleaved (CP ≥ W and RP ≥ (N - 1)·CP + W).
+
+This covers a layer that reads its producer's output exactly, one that reads
+a 16-channel-aligned slice of it, and one whose input is concatenated from
+the outputs of several earlier layers. Input channels that a matched layer
+does not write are read from memory without waiting for it. When several
+matched in-flight layers write the same input channel, the read of a row
+waits for the writes of the latest of them, whose own writes of those bytes
+wait for the earlier ones to complete.
 
 Within a layer every output byte is written exactly once, and no byte outside
 the output tensor is changed.
@@ -649,8 +674,78 @@ handshake stalled with probability 0.1 per cycle.
      - gap at most 64 cycles
    * - two back-to-back chained layers (the first writes the second's input)
      - gap at most 64 cycles
+   * - a layer whose input is matched to the outputs of the two layers before
+       it, gap from the second of them
+     - gap at most 64 cycles
 
-The chained-layer target has one exception. When the consumer's first input
+The last two targets have one exception. When the consumer's first input
 rows come from the producer's last output slot, as when the producer is a
 single band of a single output-channel group, the gap is one write drain plus
 one read latency.
+
+Reduced configuration
+---------------------
+
+The block can be built with fewer lanes and smaller local stores, which is how
+the layout flow runs it (``make pnr``). Everything above describes the
+full-size block of 16 lanes. The reduced build sets these defines:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Define
+     - Full size
+     - Reduced
+     - Meaning
+   * - ``GW_LANES``
+     - 16
+     - 4
+     - lanes, which is the output channels of one group
+   * - ``GW_ACT_WORDS``
+     - 4,096
+     - 2,048
+     - activation line store, in 32-byte words
+   * - ``GW_WGT_WORDS``
+     - 1,024
+     - 256
+     - weight ring, in 32-byte words
+   * - ``GW_OBUF_WORDS``
+     - 1,024
+     - 256
+     - output buffer, in 32-byte words (64 per lane in both)
+   * - ``GW_ACC_PIXELS``
+     - 1,024
+     - 1,024
+     - accumulator store, in pixels
+
+With L lanes the interface differs from the full-size block in these points
+only. The store sizes are not visible at the ports and change only the
+performance.
+
+* An output-channel group is L channels. For 3×3 and 1×1 layers Co must be a
+  multiple of L (push check 5). A depthwise layer has ceil(C / L) groups, and
+  the last can be partial.
+* Co is at most 64·L, which is 256 with four lanes. A larger Co is refused by
+  push check 4, so a depthwise layer also has C at most 64·L. C of a 3×3 or
+  1×1 layer can still be up to 1,024.
+* A weight block holds the codes of L lanes. It is L·72 bytes for 3×3 and 1×1
+  (288 with four lanes) and L·18 bytes for depthwise (72 with four lanes).
+  The chunks, the code index within a block and the order of the blocks are
+  as in the full-size table, and lane l of group g is output channel L·g + l.
+  Blocks are packed back to back, so block (g, k) starts at
+  ``WGT_BASE + (g * chunks + k) * block_bytes`` and the blob is
+  groups · chunks · block_bytes long.
+* The parameter table holds L records per group, L·16 bytes (64 with four
+  lanes). The record of output channel c stays at ``PARAM_BASE + 16c``. A
+  partial depthwise group still has L records, and the range used by push
+  checks 8 and 9 is L·16 bytes per group.
+* The channel offset k of a matched input (see "Execution and ordering") must
+  be a multiple of L rather than of 16.
+* The array forms L·36 weight terms per cycle, so a layer takes about 16 / L
+  times as many beats. The performance targets apply to the full-size block
+  only.
+
+Below 16 lanes a depthwise block is not a whole number of 32-byte store
+words. The block is fetched as one read of exactly its own bytes into whole
+words of the weight ring, and the rest of its last word is neither checked
+nor used, so the blob needs no padding between blocks.

@@ -18,6 +18,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 CASES = ROOT / "dv" / "tests" / "cases"
 GENERATOR = ROOT / "dv" / "model" / "gen.py"
+EXPECTER = ROOT / "dv" / "model" / "rand_expect.py"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 DESIGN_LISTS = ["rtl/gw.f", "rtl/chk/chk.f"]
 TESTBENCH_LIST = "dv/tb/tb.f"
@@ -31,6 +32,11 @@ DIRECTED = {
     "flat": list(range(1, 13)),
 }
 
+# constrained-random runs: layers drawn by the testbench, expectations from the model
+RANDOM_SEEDS = list(range(1, 17))
+RANDOM_LAYERS = 24
+SOAK_FIRST_SEED = 1000
+
 
 @dataclass
 class Case:
@@ -40,6 +46,7 @@ class Case:
     directed: str = None
     perf: bool = False
     stim: Path = None
+    layers: int = 0
 
 
 @dataclass
@@ -55,7 +62,11 @@ def name_seed(name):
     return zlib.crc32(name.encode()) & 0x7FFF_FFFF
 
 
-def load_cases(include_accuracy):
+def random_case(seed, layers=RANDOM_LAYERS):
+    return Case(name=f"rand_s{seed}", seed=seed, layers=layers)
+
+
+def load_cases(include_accuracy, soak=0, layers=RANDOM_LAYERS):
     cases = []
     paths = sorted(CASES.glob("*.json"))
     if include_accuracy:
@@ -75,6 +86,8 @@ def load_cases(include_accuracy):
     for test, seeds in DIRECTED.items():
         for seed in seeds:
             cases.append(Case(name=f"dir_{test}_s{seed}", seed=seed, directed=test))
+    seeds = RANDOM_SEEDS + list(range(SOAK_FIRST_SEED, SOAK_FIRST_SEED + soak))
+    cases += [random_case(seed, layers) for seed in seeds]
     return cases
 
 
@@ -95,6 +108,10 @@ def selected(case, patterns):
     if not patterns:
         return True
     for pattern in patterns:
+        if re.fullmatch(r"rand_s\d+", pattern):
+            if case.name == pattern:
+                return True
+            continue
         if any(c in pattern for c in "*?["):
             if fnmatch.fnmatch(case.name, pattern):
                 return True
@@ -103,7 +120,7 @@ def selected(case, patterns):
     return False
 
 
-def build(build_dir, coverage, design):
+def build(build_dir, coverage, design, jobs):
     build_dir.mkdir(parents=True, exist_ok=True)
     log = build_dir / "build.log"
     for tool in ("verilator",):
@@ -121,7 +138,7 @@ def build(build_dir, coverage, design):
         "verilator",
         "--binary",
         "-j",
-        "0",
+        str(max(1, jobs)),
         "--assert",
         "--x-assign",
         "unique",
@@ -167,6 +184,45 @@ def find_stim(outdir):
     return found[0] if len(found) == 1 else None
 
 
+def draw_random(case, build_dir, outdir, timeout):
+    """Draw the layers in the testbench, then compute their expectations with the model."""
+    drawn = outdir / "drawn.txt"
+    stim = outdir / "stim.txt"
+    command = [
+        str(build_dir / "obj" / "Vtb"),
+        f"+draw={drawn}",
+        f"+seed={case.seed}",
+        f"+layers={case.layers}",
+        f"+verilator+seed+{case.seed % 0x7FFF_FFFF + 1}",
+        f"+verilator+coverage+file+{outdir / 'draw_coverage.dat'}",
+    ]
+    try:
+        with open(outdir / "draw.log", "w") as log:
+            process = subprocess.run(
+                command, cwd=outdir, stdout=log, stderr=subprocess.STDOUT, timeout=timeout
+            )
+    except subprocess.TimeoutExpired:
+        return None, "drawing timed out"
+    text = (outdir / "draw.log").read_text(errors="replace")
+    if process.returncode != 0 or "DRAWN" not in text or not drawn.exists():
+        return None, f"drawing failed, see {outdir / 'draw.log'}"
+    try:
+        expected = subprocess.run(
+            [sys.executable, str(EXPECTER), str(drawn), str(stim)],
+            cwd=ROOT,
+            capture_output=True,
+            text=True,
+            timeout=timeout,
+        )
+    except subprocess.TimeoutExpired:
+        return None, "model timed out"
+    (outdir / "expect.log").write_text(expected.stdout + expected.stderr)
+    if expected.returncode != 0 or not stim.exists():
+        lines = (expected.stderr or expected.stdout).strip().splitlines()
+        return None, "model failed: " + (lines[-1] if lines else "no output")
+    return stim, ""
+
+
 def run_case(case, build_dir, timeout, coverage):
     result = Result(case)
     start = time.time()
@@ -175,6 +231,13 @@ def run_case(case, build_dir, timeout, coverage):
         shutil.rmtree(outdir)
     outdir.mkdir(parents=True)
     arguments = [str(build_dir / "obj" / "Vtb")]
+    if case.layers:
+        stim, reason = draw_random(case, build_dir, outdir, timeout)
+        if stim is None:
+            result.reason = reason
+            result.seconds = time.time() - start
+            return result
+        case.stim = stim
     if case.directed:
         arguments += [f"+test={case.directed}", f"+seed={case.seed}"]
     else:
@@ -302,10 +365,19 @@ def main():
     parser.add_argument("--design", action="append", default=[],
                         help="file list or source to build instead of the design lists")
     parser.add_argument("--list", action="store_true", help="list the selected cases and stop")
+    parser.add_argument("--soak", type=int, default=0, metavar="N",
+                        help=f"add N random seeds from {SOAK_FIRST_SEED}")
+    parser.add_argument("--layers", type=int, default=RANDOM_LAYERS,
+                        help="layers drawn per random seed")
     args = parser.parse_args()
 
     build_dir = ROOT / "build" / ("tb_cov" if args.coverage else "tb")
-    cases = [] if args.stim else load_cases(args.accuracy)
+    cases = [] if args.stim else load_cases(args.accuracy, args.soak, args.layers)
+    known_names = {case.name for case in cases}
+    for pattern in args.patterns:
+        match = re.fullmatch(r"rand_s(\d+)", pattern)
+        if match and pattern not in known_names:
+            cases.append(random_case(int(match.group(1)), args.layers))
     for stim in args.stim:
         path = Path(stim).resolve()
         cases.append(Case(name=path.stem, seed=name_seed(path.stem), stim=path))
@@ -325,7 +397,7 @@ def main():
     if args.no_build and (build_dir / "obj" / "Vtb").exists():
         built, reason = True, ""
     else:
-        built, reason = build(build_dir, args.coverage, args.design)
+        built, reason = build(build_dir, args.coverage, args.design, args.jobs)
     if built:
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
             futures = [
@@ -355,6 +427,11 @@ def main():
     for result in results:
         detail = result.reason or " ".join(f"{name}={value}" for name, value in result.perf)
         print(f"{result.case.name:{width}}  {result.status:6}  {result.seconds:7.0f}  {detail}")
+    for result in results:
+        if result.status in ("FAIL", "XFAIL") and result.case.layers:
+            print(f"rerun {result.case.name} (seed {result.case.seed}): "
+                  f"{sys.executable} dv/run_tests.py --layers {result.case.layers} "
+                  f"{result.case.name}")
     passed = sum(r.status in ("PASS", "XPASS") for r in results)
     failed = sum(r.status == "FAIL" for r in results)
     xfailed = sum(r.status == "XFAIL" for r in results)

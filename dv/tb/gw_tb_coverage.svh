@@ -3,6 +3,7 @@ class gw_tb_coverage;
   int stride;
   bit pool;
   bit [3:0] pads;
+  int kernel_pad;
   int width;
   int height;
   int channels;
@@ -53,7 +54,16 @@ class gw_tb_coverage;
     out_aligned_cp: coverpoint out_offset == 0;
     kernel_stride: cross kernel_cp, stride_cp;
     kernel_pool: cross kernel_cp, pool_cp;
-    kernel_pad: cross kernel_cp, pad_cp;
+    // 1x1 with padding is refused at push, so only the possible pairs are bins
+    kernel_pad_cp: coverpoint kernel_pad {
+      bins conv3x3_none = {0};
+      bins conv3x3_some = {1};
+      bins conv3x3_all = {2};
+      bins conv1x1_none = {3};
+      bins depthwise_none = {6};
+      bins depthwise_some = {7};
+      bins depthwise_all = {8};
+    }
     stride_odd_width: cross stride_cp, odd_width_cp;
   endgroup
 
@@ -120,6 +130,7 @@ class gw_tb_coverage;
     stride = words[10][4] ? 2 : 1;
     pool = words[10][5];
     pads = words[10][11:8];
+    kernel_pad = 3 * kernel + (pads == 0 ? 0 : pads == 15 ? 2 : 1);
     width = int'(words[8][9:0]);
     height = int'(words[8][25:16]);
     channels = int'(words[9][10:0]);

@@ -47,6 +47,10 @@ class gw_tb_env;
   int slot_desc[$];
   bit slot_refused[$];
   int next_slot;
+  int record_base;
+  int segment_first_slot;
+  bit abort_hit;
+  bit completed_tags[bit [15:0]];
   gw_tb_rec_regs_t record_of_desc[int];
   bit [31:0] staged[12];
   bit staged_known;
@@ -216,8 +220,8 @@ class gw_tb_env;
         continue;
       end
       // a layer refused because an earlier one failed stands in for its cancelled record
-      if (code == 1 && slot_desc.size() < board.records.size() &&
-          board.records[slot_desc.size()].cause == CauseCancelled) begin
+      if (code == 1 && record_base + slot_desc.size() < board.records.size() &&
+          board.records[record_base+slot_desc.size()].cause == CauseCancelled) begin
         slot_desc.push_back(index);
         slot_refused.push_back(1);
         return;
@@ -279,17 +283,27 @@ class gw_tb_env;
     end
     record_of_desc[slot_desc[next_slot]] = record;
     coverage.sample_record(record.cause, record.saturated);
-    if (next_slot >= board.records.size()) begin
+    if (record_base + next_slot >= board.records.size()) begin
       gw_tb_log::error($sformatf("unexpected record tag %04h cause %0d", record.tag, record.cause));
     end else begin
-      expected = board.records[next_slot];
+      expected = board.records[record_base+next_slot];
+
+      // before an abort every layer completes, the one it hits is aborted, later ones cancelled
+      if (expected.cause == CauseAbortGroup) begin
+        if (abort_hit) expected.cause = CauseCancelled;
+        else if (record.cause == CauseAbort) expected.cause = CauseAbort;
+        else expected.cause = CauseOk;
+        if (expected.cause != CauseOk) expected.saturated = -1;
+        if (record.cause == CauseAbort) abort_hit = 1;
+      end
       if (record.tag != expected.tag || record.cause != expected.cause ||
           (expected.saturated >= 0 && longint'(record.saturated) != expected.saturated))
         gw_tb_log::error($sformatf(
                          "record %0d: tag %04h cause %0d saturated %0d, expected %04h %0d %0d",
-                         next_slot, record.tag, record.cause, record.saturated, expected.tag,
-                         expected.cause, expected.saturated));
+                         record_base + next_slot, record.tag, record.cause, record.saturated,
+                         expected.tag, expected.cause, expected.saturated));
     end
+    if (record.cause == CauseOk) completed_tags[record.tag] = 1;
     if (record.cause == CauseOk) begin
       if (record.busy > record.active || record.busy == 0)
         gw_tb_log::error($sformatf("record %04h busy %0d against active %0d", record.tag,
@@ -354,7 +368,42 @@ class gw_tb_env;
       expect_read(RegErrAddr, 0, "ERR_ADDR after clearing ERR_STATUS");
     end
     write(RegIrqStatus, 32'h3, 4'(rng.next()));
+    abort_hit = 0;
+    segment_first_slot = slot_desc.size();
   endtask
+
+  // reset in traffic, losing every layer pushed since the last wait for idle
+  task reset_at(int delay);
+    while (cycle < last_push_cycle + delay) @(posedge apb_vif.clk);
+    if (pending_slots() > 0 || !monitor.quiet()) coverage.sample_event(3);
+    gw_tb_log::info($sformatf("reset with %0d layers pending, %0d reads and %0d writes outstanding",
+                              pending_slots(), monitor.reads_outstanding,
+                              monitor.writes_outstanding));
+    record_base += segment_first_slot;
+    segment_first_slot = 0;
+    abort_hit = 0;
+    reset(rng.range(2, 12), rng.coin());
+    write(RegIrqEnable, 32'h3);
+  endtask
+
+  // outputs of layers whose record may be OK or ABORT, checked when it was OK
+  function void check_outputs_if_ok();
+    foreach (plan.outputs_if_ok[i]) begin
+      gw_tb_layer_bytes_t layer_bytes = plan.outputs_if_ok[i];
+      int wrong;
+      if (!completed_tags.exists(layer_bytes.tag)) continue;
+      foreach (layer_bytes.values[j]) begin
+        bit [7:0] value = memory.read_byte(layer_bytes.address + 32'(j));
+        if (value != layer_bytes.values[j]) begin
+          if (wrong < 4)
+            gw_tb_log::error($sformatf("byte %08h of layer %04h holds %02h, expected %02h",
+                                       layer_bytes.address + 32'(j), layer_bytes.tag, value,
+                                       layer_bytes.values[j]));
+          wrong++;
+        end
+      end
+    end
+  endfunction
 
   task abort_at(int delay);
     while (cycle < last_push_cycle + delay) @(posedge apb_vif.clk);
@@ -386,6 +435,7 @@ class gw_tb_env;
           write(RegIrqStatus, 32'h2, 4'(rng.next()));
         end
         ACT_ABORT_AT: abort_at(action.value);
+        ACT_RESET_AT: reset_at(action.value);
         ACT_WAIT_IDLE: wait_idle();
         default: ;
       endcase
@@ -397,9 +447,10 @@ class gw_tb_env;
     bit [31:0] status;
     int polls;
     collect(1);
-    if (next_slot < board.records.size())
+    while (next_slot < slot_desc.size() && slot_refused[next_slot]) next_slot++;
+    if (record_base + next_slot < board.records.size())
       gw_tb_log::error($sformatf("%0d expected records never came",
-                                 board.records.size() - next_slot));
+                                 board.records.size() - record_base - next_slot));
     while (!(monitor.quiet() && axi.idle()) && polls < 5000) begin
       @(posedge apb_vif.clk);
       polls++;
@@ -409,6 +460,7 @@ class gw_tb_env;
     if (status[11:0] != 0) gw_tb_log::error($sformatf("STATUS %08h at the end", status));
     check_targets();
     board.final_check(memory);
+    check_outputs_if_ok();
     gw_tb_log::info($sformatf("%0d cycles, %0d AR, %0d AW, %0d R beats, %0d W beats", cycle,
                               monitor.ar_count, monitor.aw_count, monitor.r_beats,
                               monitor.w_beats));
@@ -456,6 +508,11 @@ class gw_tb_env;
     monitor.trace = $test$plusargs("trace");
     rng.reseed(longint'(seed));
     apb.idle();
+    if ($value$plusargs("draw=%s", path)) begin
+      draw(path, seed);
+      finish();
+      return;
+    end
     if ($value$plusargs("test=%s", test_name)) begin
       plan.seed = longint'(seed);
       plan.rd_latency_min = 1;
@@ -484,6 +541,17 @@ class gw_tb_env;
     end
     finish();
   endtask
+
+  // constrained-random layers written out for the reference model, without running the block
+  function void draw(string path, int seed);
+    gw_tb_rand_seq traffic = new(seed);
+    int layers;
+    if (!$value$plusargs("layers=%d", layers)) layers = 24;
+    traffic.draw(layers);
+    if (!traffic.write(path)) gw_tb_log::error($sformatf("cannot write %s", path));
+    $display("DRAWN %0d layers, %0d malformed, seed %0d", traffic.layer_count,
+             traffic.refused_count, seed);
+  endfunction
 
   // directed tests without the reference model
   task run_directed();

@@ -12,6 +12,8 @@ package gw_tb_pkg;
   `include "gw_tb_axi_memory.svh"
   `include "gw_tb_axi_monitor.svh"
   `include "gw_tb_layer.svh"
+  `include "gw_tb_rand_layer.svh"
+  `include "gw_tb_rand_seq.svh"
   `include "gw_tb_env.svh"
   `include "gw_tb_directed.svh"
 

@@ -2,6 +2,7 @@ typedef enum int {
   ACT_DESC,
   ACT_EXPECT_REFUSED,
   ACT_ABORT_AT,
+  ACT_RESET_AT,
   ACT_WAIT_IDLE
 } gw_tb_action_e;
 
@@ -12,6 +13,9 @@ typedef struct {
   int index;
 } gw_tb_action_t;
 
+// an expected record that an abort can turn into ABORT or CANCELLED
+localparam int CauseAbortGroup = -1;
+
 typedef struct {
   bit [31:0] low;
   bit [31:0] high;
@@ -19,6 +23,12 @@ typedef struct {
   bit on_write;
   bit [1:0] resp;
 } gw_tb_error_range_t;
+
+typedef struct {
+  bit [15:0] tag;
+  bit [31:0] address;
+  bit [7:0] values[$];
+} gw_tb_layer_bytes_t;
 
 class gw_tb_plan;
   longint unsigned seed = 1;
@@ -30,6 +40,7 @@ class gw_tb_plan;
   longint timeout = 2_000_000;
   gw_tb_error_range_t error_ranges[$];
   gw_tb_action_t actions[$];
+  gw_tb_layer_bytes_t outputs_if_ok[$];
   int descriptors;
 
   function void add_desc(bit [31:0] words[12]);
@@ -195,6 +206,18 @@ class gw_tb_stim_reader;
             foreach (values[i]) board.expect_byte(address + 32'(i), values[i]);
           end
         end
+        "out_ok": begin
+          gw_tb_layer_bytes_t layer_bytes;
+          if (tokens.size() < 4) fail("out_ok takes TAG ADDR BYTES");
+          else begin
+            layer_bytes.tag = 16'(hex(tokens[1]));
+            layer_bytes.address = hex(tokens[2]);
+            tokens.delete(1);
+            bytes_of(tokens, values);
+            layer_bytes.values = values;
+            plan.outputs_if_ok.push_back(layer_bytes);
+          end
+        end
         "may_write": begin
           if (tokens.size() != 3) fail("may_write takes LO HI");
           else board.allow(hex(tokens[1]), hex(tokens[2]));
@@ -217,13 +240,27 @@ class gw_tb_stim_reader;
           else begin
             record.tag = 16'(hex(tokens[1]));
             record.cause = int'(dec(tokens[2]));
-            record.saturated = dec(tokens[3]);
+            record.saturated = tokens[3] == "-" ? -1 : dec(tokens[3]);
+            board.records.push_back(record);
+          end
+        end
+        "record_abort": begin
+          gw_tb_record_t record;
+          if (tokens.size() != 3) fail("record_abort takes TAG SAT");
+          else begin
+            record.tag = 16'(hex(tokens[1]));
+            record.cause = CauseAbortGroup;
+            record.saturated = dec(tokens[2]);
             board.records.push_back(record);
           end
         end
         "abort_at": begin
           if (tokens.size() != 2) fail("abort_at takes one number");
           else plan.add_action(ACT_ABORT_AT, int'(dec(tokens[1])));
+        end
+        "reset_at": begin
+          if (tokens.size() != 2) fail("reset_at takes one number");
+          else plan.add_action(ACT_RESET_AT, int'(dec(tokens[1])));
         end
         "wait_idle": begin
           if (tokens.size() != 1) fail("wait_idle takes no argument");

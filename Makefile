@@ -13,7 +13,7 @@ UNIT_TESTS :=
 -include dv/unit/*/unit.mk
 -include formal/formal.mk
 
-.PHONY: all ci lint elab test unit model-test top-test accuracy perf coverage formal mutants synth pnr clean
+.PHONY: all ci lint elab test unit model-test top-test soak accuracy perf coverage formal mutants synth pnr clean
 
 all: ci
 
@@ -40,6 +40,11 @@ model-test:
 
 top-test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
+
+# random runs on more seeds, outside CI
+SOAK_SEEDS ?= 200
+soak:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --soak $(SOAK_SEEDS) 'rand_*'
 
 accuracy:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --accuracy 'accuracy/*'

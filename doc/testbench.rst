@@ -54,9 +54,27 @@ table says decimal. Lines starting with ``#`` are comments.
        any value, such as the output of a failed layer.
    * - ``record TAG CAUSE SAT``
      - The next expected completion record: tag (hex), cause and saturation
-       count (decimal).
+       count (decimal). A count of ``-`` is not checked, as for failed and
+       cancelled layers, whose count depends on timing.
    * - ``abort_at N``
      - Write ``CTRL.ABORT`` N cycles after the last push (decimal).
+   * - ``abort_in_burst N``
+     - Wait N cycles after the last push, then write ``CTRL.ABORT`` in the
+       first cycle in which a write burst has sent some but not all of its
+       beats, or after 200,000 cycles without one.
+   * - ``reset_at N``
+     - Hold ``rst_n`` low for 2 to 12 cycles from N cycles after the last push
+       (decimal), make an access in the first cycle after the reset and
+       enable both interrupts again. Every layer pushed since the last
+       ``wait_idle`` is lost and has no ``record`` line.
+   * - ``record_abort TAG SAT``
+     - The next record belongs to a layer pushed before an ``abort_at``. It
+       is either OK with saturation count SAT, ABORT, or CANCELLED after an
+       ABORT record, so the records of such a group read as OK records, one
+       ABORT and CANCELLED records, in that order.
+   * - ``out_ok TAG ADDR BYTES``
+     - Expected final memory content of layer TAG, checked only when its
+       record was OK. A ``may_write`` range must cover the bytes.
    * - ``util_min I F``
      - The record of the I-th descriptor (decimal, from 0) must show
        ``REC_BUSY / REC_ACTIVE`` of at least F (decimal fraction).
@@ -73,9 +91,10 @@ has been written once with its value, no check has failed and the watchdog has
 not fired.
 
 Directives act in file order where order matters: ``desc``, ``push_expect``,
-``abort_at`` and ``wait_idle`` form the sequence that the testbench runs, and
-``abort_at`` counts from the completion of the last push before it. All other
-directives may stand anywhere.
+``abort_at``, ``abort_in_burst``, ``reset_at`` and ``wait_idle`` form the sequence that the
+testbench runs, and ``abort_at`` and ``reset_at`` count from the completion of
+the last push before them. All other directives may stand anywhere, except
+that ``record`` and ``record_abort`` lines are matched in their file order.
 
 Checks
 ------
@@ -170,6 +189,87 @@ partial depthwise group are random bytes.
        SLVERR or DECERR on one of its tensors), expect the later layers to be
        cancelled, and run one more layer after the error is cleared.
 
+Random layers
+-------------
+
+Random runs use a generate-then-check flow. The testbench first runs with
+``+draw=FILE``, which keeps the block in reset, draws the layers and their
+sequence with its constraint classes, and writes them as a stimulus file
+without expectations: the memory image, the ``desc`` lines, the error ranges
+and the ``abort_at``, ``reset_at`` and ``wait_idle`` points.
+``dv/model/rand_expect.py DRAWN STIM`` then runs the reference model on that
+file and adds the push refusals, the records and the expected output bytes.
+The third step runs the completed file like any other case. Expected values
+therefore come from the model alone, and the testbench needs no model at run
+time.
+
+``gw_tb_rand_layer`` holds the descriptor as random fields with constraints,
+and draws the payloads in ``post_randomize`` and in the sequence class with
+the testbench's own generator, because ``randomize()`` is slow in Verilator
+and mishandles constraints on array sizes. Its fields cover:
+
+* kernel, stride, pooling, padding per side (none, some or all), zero point,
+* width and height from 1 to 512, drawn small in most layers but from 64 to
+  512 in wide ones, input channels from 1 to 1,024 and 1 to 64 output-channel
+  groups, partial depthwise groups,
+* dense, pitched and row-interleaved layouts of input and output, pitches
+  that are not a multiple of 16, and bases at any byte, at 16 bytes, at a page
+  and just below a page,
+* weights that are random, of maximum magnitude (±224), of cancelling terms or
+  small, with zero codes past the last input channel,
+* records with a scale placed to the expected accumulator spread, exact ties
+  (one term 2^a and a shift of a + 1 or more), saturating scales, shift 0,
+  shift 31 with a 2^23 term, full, ReLU, ReLU6 and tight clamps, and disabled
+  terms that carry an exponent.
+
+Shapes are drawn within profiles so that no layer runs more than about
+24,000 beats and 16-byte words: small maps, wide maps of few channels,
+deep layers of small maps, many output groups, tall maps, and dense
+outputs of 505 to 511 columns at a page boundary, whose first two rows form
+one 64-beat write burst. A chained layer
+takes its shape from its producer.
+
+``gw_tb_rand_seq`` draws segments with ``gw_tb_rand_segment``. Each segment
+except a reset ends with ``wait_idle``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Segment
+     - Traffic
+   * - clean
+     - One to five independent layers back to back. One descriptor in eight
+       is broken for a push check from 3 to 9 and must be refused.
+   * - queue full
+     - Nine to eleven short layers, so that pushes find all eight slots taken,
+       including malformed pushes, which are then refused with check 2.
+   * - chain
+     - An exact chain of two or three layers, two producers writing the
+       channel halves of one tensor and its reader, or a reader of some
+       channels or some rows of a producer's output.
+   * - error
+     - One to four layers, one with an illegal weight code, a malformed
+       record, or an SLVERR or DECERR range on its input, weights, records or
+       output, and in one segment of four a second fault in the same or a
+       later layer.
+   * - abort
+     - One to four layers and an abort 0 to 6,000 cycles after the last push,
+       or inside the first write burst after up to 1,000 cycles.
+   * - reset
+     - One to four layers and a reset 0 to 6,000 cycles after the last push.
+   * - idle abort
+     - An abort with nothing in flight and a push that is refused with
+       check 1.
+
+The model follows the testbench's slot count, so it knows when a push finds
+the queue full. Layers of an error segment that come after the failing layer
+are cancelled, or refused with check 1 once the error is logged, which the
+testbench accepts in place of the CANCELLED record. An abort can reach any
+layer of its segment, so those layers get ``record_abort`` and ``out_ok``
+lines. Memory is allocated afresh for every tensor with 48 bytes between
+tensors, so an error range touches only the layer it was drawn for.
+
 Plusargs
 --------
 
@@ -186,7 +286,10 @@ Plusargs
    * - ``+seed=N``
      - Seed of a directed test.
    * - ``+layers=N``
-     - Layer count of the ``flat`` test.
+     - Layer count of the ``flat`` test, and the least number of layers drawn
+       with ``+draw``.
+   * - ``+draw=FILE``
+     - Draw a random run from ``+seed`` and write it to FILE.
    * - ``+trace``
      - Print every AXI address handshake, W beat, last R beat and B
        response.
@@ -206,6 +309,13 @@ folder by ``dv/model/gen.py CASE OUTDIR``. Every simulation gets
 XFAIL and do not fail the run. The runner ends with the line
 ``N passed, N failed`` and exits non-zero when any other case failed, could
 not be generated or built, or ended without a result line.
+
+Random runs are the cases ``rand_sN``, where N is the seed of the drawing and
+of the simulation. ``make test`` runs seeds RANDOM_SEED_RANGE with RANDOM_LAYERS
+layers each, which takes RANDOM_TIME. ``make soak`` adds SOAK_SEEDS seeds from 1000
+and is not part of CI. A random case is selected by its exact name, so any
+seed can be rerun alone, and for every failing random case the runner prints
+the command that reruns it.
 
 .. list-table::
    :header-rows: 1
@@ -228,4 +338,8 @@ not be generated or built, or ended without a result line.
      - Run a stimulus file as a case.
    * - ``--no-build``
      - Reuse the last build.
+   * - ``--soak N``
+     - Add N random seeds from 1000.
+   * - ``--layers N``
+     - Layers drawn per random seed, 24 by default.
 

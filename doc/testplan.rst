@@ -93,6 +93,11 @@ table names only the cases that aim at a feature.
      - every case
    * - No output byte written twice, no byte outside the outputs written
      - every case
+   * - Constrained-random layers and sequences: every descriptor field,
+       layouts, alignments, weight and record corners, malformed pushes, queue
+       full, exact, concatenated and sliced chains, errors, aborts and resets
+       in traffic
+     - ``rand_s1`` to ``rand_sRANDOM_LAST`` (``make soak`` for more seeds)
    * - The 40 accuracy layers with scales fitted to four terms, bit-exact
        against the model
      - ``accuracy/acc01`` to ``acc40`` (``dv/run_tests.py --accuracy``)
@@ -134,7 +139,12 @@ Cover points
 ------------
 
 The testbench samples these covergroups. They are collected with
-``dv/run_tests.py --coverage`` and read from the merged coverage data.
+``dv/run_tests.py --coverage`` and read from the merged coverage data, because
+``get_coverage()`` returns zero in Verilator. ``make coverage`` prints the hit
+bins of every covergroup out of its declared bins and fails unless every
+declared bin is hit. The random runs of ``make test`` (``rand_s*``) are meant
+to hit every bin on their own, and the column on the right names the cases
+that aim at a bin as well.
 
 .. list-table::
    :header-rows: 1
@@ -148,35 +158,44 @@ The testbench samples these covergroups. They are collected with
        all), width (1, 2 to 15, 16 to 63, 64 to 511, 512), odd width, height
        (1, 2 to 15, 16 and more), input channels (1, 2 to 3, 4, 5 to 35, 36,
        37 to 1023, 1024), output-channel groups (1, 2 to 63, 64), partial
-       group, dense input and output, 16-byte aligned input and output base.
-       Crosses of kernel with stride, pooling and padding, and of stride with
-       odd width.
-     - the layer cases, ``dir_flat``
+       group, dense input and output, 16-byte aligned input and output base,
+       the seven possible pairs of kernel and padding. Crosses of kernel with
+       stride and pooling, and of stride with odd width.
+     - random runs, the layer cases, ``dir_flat``
    * - ``push_cg``, at every push
      - check code 0 to 9, slots in use 0 to 8
-     - push cases, ``dir_push_refusals``, ``conv3x3_queue_full``
+     - random runs (malformed, queue-full and idle-abort segments),
+       ``dir_push_refusals``, ``conv3x3_queue_full``
    * - ``record_cg``, at every record
      - cause 0 to 6, saturation count zero or not
-     - error and abort cases, ``dir_flat``
+     - random runs (error and abort segments), ``dir_flat``
    * - ``read_cg``, at every AR handshake
      - burst length (1, 2 to 31, 32), reads outstanding (1, 2 to 8, 9 to 15,
        16), burst ending on a 4 KiB boundary
-     - large layers, performance cases
+     - random runs, performance cases
    * - ``write_cg``, at every AW handshake
      - burst length (1, 2 to 63, 64), writes outstanding (1, 2 to 7, 8),
        burst ending on a 4 KiB boundary
-     - large layers, performance cases
+     - random runs (64 beats from the dense 32-row outputs), performance
+       cases
    * - ``strobe_cg``, at every W beat
      - no strobe, partial strobe, full strobe
-     - unaligned cases, abort and error cases
+     - random runs, unaligned cases, abort and error cases
    * - ``response_cg``, at every last R beat and B response
      - OKAY, SLVERR, DECERR
-     - error cases, ``dir_flat``
+     - random runs (error segments), ``dir_flat``
    * - ``event_cg``
      - abort while idle, while reading, inside a write burst, reset in
        traffic
-     - abort cases, ``dir_abort_write``, ``dir_push_refusals``,
-       ``dir_reset_mid``
+     - random runs (abort, idle-abort and reset segments),
+       ``dir_abort_write``, ``dir_reset_mid``
+
+Verilator ignores ``binsof``, so a cross cannot exclude bins. Pairs that the
+specification makes impossible are therefore left out by sampling one
+combined value with a bin for each possible pair instead of a cross. Only
+kernel with padding needs this. A 1×1 layer with some or all padding is
+refused by push check 6, so it never reaches ``layer_cg``, and those two pairs
+are not declared.
 
 Known failures
 --------------

@@ -300,6 +300,44 @@ def run_case(case, build_dir, timeout, coverage):
 
 
 COVERAGE_TARGET = 90.0
+# the test plan asks for every declared covergroup bin
+COVER_BIN_TARGET = 100.0
+
+
+def cover_bins(merged):
+    """Count of every covergroup bin in the merged data, by group and bin name."""
+    bins = {}
+    for line in merged.read_text(errors="replace").splitlines():
+        match = re.match(r"^C '(.*)' (\d+)$", line)
+        if not match:
+            continue
+        fields = dict(
+            item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item
+        )
+        if fields.get("t") != "covergroup" or fields.get("bin_type") in ("ignore", "illegal"):
+            continue
+        group = fields.get("page", "").split("/")[-1].replace("__vlAnonCG_", "")
+        name = fields.get("h", fields.get("bin", "")).split(".", 1)[-1]
+        key = (group, name)
+        bins[key] = bins.get(key, 0) + int(match.group(2))
+    return bins
+
+
+def report_cover_bins(merged):
+    bins = cover_bins(merged)
+    if not bins:
+        print("covergroups: no bins found in the coverage data")
+        return False
+    groups = sorted({group for group, _ in bins})
+    for group in groups:
+        names = [name for g, name in bins if g == group]
+        hit = sum(1 for name in names if bins[(group, name)] > 0)
+        missed = [name for name in names if bins[(group, name)] == 0]
+        print(f"{group}: {hit} of {len(names)} bins" + (f", missed {' '.join(missed)}" if missed else ""))
+    hit = sum(1 for count in bins.values() if count > 0)
+    percent = 100.0 * hit / len(bins)
+    print(f"cover bins: {hit} of {len(bins)}, {percent:.1f}% (target {COVER_BIN_TARGET:.0f}%)")
+    return percent >= COVER_BIN_TARGET
 
 
 def merge_coverage(build_dir, results):
@@ -348,6 +386,8 @@ def merge_coverage(build_dir, results):
         print(f"rtl {kind}: {hit} of {len(points)}, {percent:.1f}% (target {COVERAGE_TARGET}%)")
         if percent < COVERAGE_TARGET:
             met = False
+    if not report_cover_bins(merged):
+        met = False
     print(f"merged coverage data in {merged.relative_to(ROOT)}")
     return met
 

@@ -158,7 +158,7 @@ class Expectation:
                 segment.accepted.append(desc)
                 slots += 1
                 self.cycles += estimate_cycles(desc)
-            elif head == "abort_at":
+            elif head in ("abort_at", "abort_in_burst"):
                 self.actions.append(line)
                 self.cycles += int(tokens[1])
                 if segment.accepted:

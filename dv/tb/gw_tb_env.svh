@@ -411,6 +411,16 @@ class gw_tb_env;
     write(RegCtrl, 32'h1, 4'(rng.next()));
   endtask
 
+  // abort at the first cycle inside a write burst, or after a long wait without one
+  task abort_in_burst(int delay);
+    longint start;
+    while (cycle < last_push_cycle + delay) @(posedge apb_vif.clk);
+    start = cycle;
+    while (monitor.write_beat == 0 && cycle - start < 200000) @(posedge apb_vif.clk);
+    sample_abort();
+    write(RegCtrl, 32'h1, 4'(rng.next()));
+  endtask
+
   function void sample_abort();
     if (monitor.write_beat != 0) coverage.sample_event(2);
     else if (monitor.reads_outstanding != 0) coverage.sample_event(1);
@@ -435,6 +445,7 @@ class gw_tb_env;
           write(RegIrqStatus, 32'h2, 4'(rng.next()));
         end
         ACT_ABORT_AT: abort_at(action.value);
+        ACT_ABORT_IN_BURST: abort_in_burst(action.value);
         ACT_RESET_AT: reset_at(action.value);
         ACT_WAIT_IDLE: wait_idle();
         default: ;

@@ -28,6 +28,7 @@ class gw_tb_rand_layer;
   rand int channels;
   rand int groups;
   rand int zero_point;
+  rand int pad_kind;
   rand int in_layout;
   rand int out_layout;
   rand int weight_pattern;
@@ -81,6 +82,11 @@ class gw_tb_rand_layer;
     pad_left inside {[0 : 1]};
     pad_right inside {[0 : 1]};
     kernel == 1 -> pad_top + pad_bottom + pad_left + pad_right == 0;
+    pad_kind inside {[0 : 2]};
+    fixed_pads < 0 -> pad_kind dist {0 := 3, 1 := 4, 2 := 3};
+    pad_kind == 0 -> pad_top + pad_bottom + pad_left + pad_right == 0;
+    pad_kind == 1 -> pad_top + pad_bottom + pad_left + pad_right inside {[1 : 3]};
+    pad_kind == 2 -> pad_top + pad_bottom + pad_left + pad_right == 4;
     zero_point inside {[-128 : 127]};
     zero_point dist {0 := 2, [-24 : 24] :/ 5, [-128 : 127] :/ 3};
   }
@@ -130,8 +136,10 @@ class gw_tb_rand_layer;
       width inside {[8 : 40]};
       height inside {[16 : 72]};
     }
+    // two output rows of a slot fill 64 words from a page-aligned base
     fixed_width == 0 && profile == PROFILE_BURST -> {
-      width inside {32, 64, 128};
+      width inside {[505 : 511]};
+      height inside {[2 : 6]};
       kernel != 2;
       stride == 1;
       pool == 0;
@@ -139,9 +147,6 @@ class gw_tb_rand_layer;
       pad_bottom == pad_top;
       pad_left == pad_top;
       pad_right == pad_top;
-      width == 32 -> height == 32;
-      width == 64 -> height == 16;
-      width == 128 -> height == 8;
     }
     fixed_channels == 0 && profile == PROFILE_SMALL -> {
       channels dist {1 := 3, [2 : 3] :/ 2, 4 := 2, [5 : 35] :/ 4, 36 := 1, [37 : 48] :/ 1};

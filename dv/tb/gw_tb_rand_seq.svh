@@ -52,6 +52,7 @@ class gw_tb_rand_segment;
   // fault 0 weight code, 1 record, 2 to 5 SLVERR or DECERR on input, weights, records, output
   constraint fault_c {
     fault inside {[0 : 5]};
+    fault dist {0 := 2, 1 := 2, [2 : 5] :/ 4};
     second_fault inside {[0 : 1]};
     second_fault dist {0 := 3, 1 := 1};
   }
@@ -510,7 +511,9 @@ class gw_tb_rand_seq;
         SEG_ERROR: error_segment();
         SEG_ABORT: begin
           repeat (segment.count) void'(independent(0));
-          lines.push_back($sformatf("abort_at %0d", segment.delay));
+          if (segment.chain == 0)
+            lines.push_back($sformatf("abort_in_burst %0d", segment.delay % 1000));
+          else lines.push_back($sformatf("abort_at %0d", segment.delay));
         end
         SEG_RESET: begin
           repeat (segment.count) void'(independent(0));

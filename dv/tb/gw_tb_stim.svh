@@ -2,6 +2,7 @@ typedef enum int {
   ACT_DESC,
   ACT_EXPECT_REFUSED,
   ACT_ABORT_AT,
+  ACT_ABORT_IN_BURST,
   ACT_RESET_AT,
   ACT_WAIT_IDLE
 } gw_tb_action_e;
@@ -257,6 +258,10 @@ class gw_tb_stim_reader;
         "abort_at": begin
           if (tokens.size() != 2) fail("abort_at takes one number");
           else plan.add_action(ACT_ABORT_AT, int'(dec(tokens[1])));
+        end
+        "abort_in_burst": begin
+          if (tokens.size() != 2) fail("abort_in_burst takes one number");
+          else plan.add_action(ACT_ABORT_IN_BURST, int'(dec(tokens[1])));
         end
         "reset_at": begin
           if (tokens.size() != 2) fail("reset_at takes one number");

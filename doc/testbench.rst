@@ -311,8 +311,8 @@ XFAIL and do not fail the run. The runner ends with the line
 not be generated or built, or ended without a result line.
 
 Random runs are the cases ``rand_sN``, where N is the seed of the drawing and
-of the simulation. ``make test`` runs seeds RANDOM_SEED_RANGE with RANDOM_LAYERS
-layers each, which takes RANDOM_TIME. ``make soak`` adds SOAK_SEEDS seeds from 1000
+of the simulation. ``make test`` runs seeds 1 to 64 with at least 24 layers
+each. ``make soak`` adds 200 seeds from 1000 (``SOAK_SEEDS`` sets the count)
 and is not part of CI. A random case is selected by its exact name, so any
 seed can be rerun alone, and for every failing random case the runner prints
 the command that reruns it.

@@ -97,7 +97,7 @@ table names only the cases that aim at a feature.
        layouts, alignments, weight and record corners, malformed pushes, queue
        full, exact, concatenated and sliced chains, errors, aborts and resets
        in traffic
-     - ``rand_s1`` to ``rand_sRANDOM_LAST`` (``make soak`` for more seeds)
+     - ``rand_s1`` to ``rand_s64`` (``make soak`` for more seeds)
    * - The 40 accuracy layers with scales fitted to four terms, bit-exact
        against the model
      - ``accuracy/acc01`` to ``acc40`` (``dv/run_tests.py --accuracy``)

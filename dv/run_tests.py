@@ -33,7 +33,7 @@ DIRECTED = {
 }
 
 # constrained-random runs: layers drawn by the testbench, expectations from the model
-RANDOM_SEEDS = list(range(1, 17))
+RANDOM_SEEDS = list(range(1, 65))
 RANDOM_LAYERS = 24
 SOAK_FIRST_SEED = 1000
 

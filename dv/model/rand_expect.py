@@ -57,6 +57,19 @@ def estimate_cycles(desc):
     return beats + words
 
 
+def count_ties(acc, records):
+    """Outputs whose scaled accumulator lies exactly half-way, (positive, negative)."""
+    positive = negative = 0
+    for channel, record in enumerate(records):
+        if record.shift == 0:
+            continue
+        product = acc[channel] * record.scale()
+        tie = (abs(product) & ((1 << record.shift) - 1)) == (1 << (record.shift - 1))
+        positive += int((tie & (product > 0)).sum())
+        negative += int((tie & (product < 0)).sum())
+    return positive, negative
+
+
 class Expectation:
     def __init__(self, drawn):
         self.drawn = drawn
@@ -67,7 +80,17 @@ class Expectation:
         self.results = []
         self.records = []
         self.cycles = 0
-        self.counts = {"layers": 0, "refused": 0, "ok": 0, "failed": 0, "lost": 0, "abort": 0}
+        self.counts = {
+            "layers": 0,
+            "refused": 0,
+            "ok": 0,
+            "failed": 0,
+            "lost": 0,
+            "abort": 0,
+            "positive ties": 0,
+            "negative ties": 0,
+            "saturated": 0,
+        }
 
     def load(self):
         for line in self.drawn:
@@ -121,6 +144,11 @@ class Expectation:
                 self.results.extend(byte_lines("out", span_low, data))
             self.records.append(f"record {record.tag:x} {record.cause} {record.saturated}")
             self.counts["ok"] += 1
+            self.counts["saturated"] += record.saturated
+            data = model.read_layer(desc, self.memory)
+            positive, negative = count_ties(completion.result.acc, data.records)
+            self.counts["positive ties"] += positive
+            self.counts["negative ties"] += negative
 
     def run(self):
         self.load()

@@ -196,17 +196,18 @@ Random runs use a generate-then-check flow. The testbench first runs with
 ``+draw=FILE``, which keeps the block in reset, draws the layers and their
 sequence with its constraint classes, and writes them as a stimulus file
 without expectations: the memory image, the ``desc`` lines, the error ranges
-and the ``abort_at``, ``reset_at`` and ``wait_idle`` points.
+and the abort, reset and ``wait_idle`` points.
 ``dv/model/rand_expect.py DRAWN STIM`` then runs the reference model on that
 file and adds the push refusals, the records and the expected output bytes.
 The third step runs the completed file like any other case. Expected values
 therefore come from the model alone, and the testbench needs no model at run
 time.
 
-``gw_tb_rand_layer`` holds the descriptor as random fields with constraints,
-and draws the payloads in ``post_randomize`` and in the sequence class with
-the testbench's own generator, because ``randomize()`` is slow in Verilator
-and mishandles constraints on array sizes. Its fields cover:
+``gw_tb_rand_layer`` holds the descriptor as random fields with constraints.
+Pitches follow in ``post_randomize``, and the sequence class fills tensors,
+weight blobs and parameter tables with the testbench's own generator, because
+``randomize()`` is slow in Verilator and mishandles constraints on array
+sizes. The fields cover:
 
 * kernel, stride, pooling, padding per side (none, some or all), zero point,
 * width and height from 1 to 512, drawn small in most layers but from 64 to
@@ -224,10 +225,10 @@ and mishandles constraints on array sizes. Its fields cover:
 
 Shapes are drawn within profiles so that no layer runs more than about
 24,000 beats and 16-byte words: small maps, wide maps of few channels,
-deep layers of small maps, many output groups, tall maps, and dense
-outputs of 505 to 511 columns at a page boundary, whose first two rows form
-one 64-beat write burst. A chained layer
-takes its shape from its producer.
+deep layers of small maps, many output groups, tall maps, and dense outputs
+of 505 to 511 columns at a page boundary, whose first two rows form one
+64-beat write burst. A chained layer takes its shape from its producer. Tags
+count the layers of a run, so each is unique.
 
 ``gw_tb_rand_seq`` draws segments with ``gw_tb_rand_segment``. Each segment
 except a reset ends with ``wait_idle``.
@@ -242,17 +243,17 @@ except a reset ends with ``wait_idle``.
      - One to five independent layers back to back. One descriptor in eight
        is broken for a push check from 3 to 9 and must be refused.
    * - queue full
-     - Nine to eleven short layers, so that pushes find all eight slots taken,
-       including malformed pushes, which are then refused with check 2.
+     - Nine to eleven short layers, so that pushes find all eight slots taken.
+       A malformed push that finds them taken is refused with check 2.
    * - chain
      - An exact chain of two or three layers, two producers writing the
-       channel halves of one tensor and its reader, or a reader of some
-       channels or some rows of a producer's output.
+       channel halves of one tensor and its reader, a reader of some channels
+       or some rows of a producer's output, or a layer whose output lies over
+       the input of the layer before it.
    * - error
      - One to four layers, one with an illegal weight code, a malformed
        record, or an SLVERR or DECERR range on its input, weights, records or
-       output, and in one segment of four a second fault in the same or a
-       later layer.
+       output, and in one segment of four a second fault in a later layer.
    * - abort
      - One to four layers and an abort 0 to 6,000 cycles after the last push,
        or inside the first write burst after up to 1,000 cycles.

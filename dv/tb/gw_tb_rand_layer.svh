@@ -13,7 +13,7 @@ typedef enum int {
   LAYOUT_INTERLEAVED
 } gw_tb_layout_e;
 
-// descriptor fields are solved, payloads are drawn in post_randomize
+// descriptor fields are solved here, payloads are filled by the sequence
 class gw_tb_rand_layer;
   rand int profile;
   rand int kernel;

@@ -43,10 +43,11 @@ class gw_tb_rand_segment;
     delay dist {[0 : 40] :/ 3, [41 : 600] :/ 4, [601 : 6000] :/ 3};
   }
 
-  // chain 0 exact, 1 concatenated, 2 sliced by channel, 3 sliced by row
+  // chain 0 exact, 1 concatenated, 2 sliced by channel, 3 sliced by row, 4 output over an
+  // earlier layer's input
   constraint chain_c {
-    chain inside {[0 : 3]};
-    chain dist {0 := 3, 1 := 2, 2 := 1, 3 := 1};
+    chain inside {[0 : 4]};
+    chain dist {0 := 3, 1 := 2, 2 := 1, 3 := 1, 4 := 2};
   }
 
   // fault 0 weight code, 1 record, 2 to 5 SLVERR or DECERR on input, weights, records, output
@@ -314,9 +315,9 @@ class gw_tb_rand_seq;
     return 0;
   endfunction
 
-  function void place(gw_tb_rand_layer layer, bit place_output = 1);
+  function void place(gw_tb_rand_layer layer, bit place_output = 1, bit place_input = 1);
     layer.tag = next_tag++;
-    if (!layer.produced_input) layer.in_base = allocate(layer.in_bytes());
+    if (!layer.produced_input && place_input) layer.in_base = allocate(layer.in_bytes());
     layer.wgt_base = allocate(layer.wgt_bytes());
     layer.param_base = allocate(layer.param_bytes());
     if (place_output) layer.out_base = allocate(layer.out_bytes(), layer.profile == PROFILE_BURST);
@@ -423,6 +424,26 @@ class gw_tb_rand_seq;
                             ch_pitch);
       end
 
+      // the second layer writes over the first one's input once it has been read
+      4: begin
+        longint size;
+        bit [31:0] base;
+        producer = new_layer();
+        if (!solve_fields(producer)) return;
+        second = new_layer();
+        if (!solve_fields(second)) return;
+        size = producer.in_bytes() > second.out_bytes() ? producer.in_bytes() : second.out_bytes();
+        base = allocate(size + 16);
+        producer.in_base = base;
+        place(producer, 1, 0);
+        fill(producer);
+        emit(producer);
+        place(second, 0);
+        second.out_base = base + 32'(rng.range(0, 16));
+        fill(second);
+        emit(second);
+      end
+
       // a reader of some channels or some rows of the output
       default: begin
         int first;
@@ -468,7 +489,8 @@ class gw_tb_rand_seq;
   function void error_segment();
     gw_tb_rand_layer layers[$];
     int target = rng.range(0, segment.count - 1);
-    int later = segment.second_fault ? rng.range(target, segment.count - 1) : -1;
+    int later = segment.second_fault && target + 1 < segment.count ?
+        rng.range(target + 1, segment.count - 1) : -1;
     for (int i = 0; i < segment.count; i++) begin
       gw_tb_rand_layer layer = new_layer();
       int kind = i == target ? segment.fault : i == later ? rng.range(0, 5) : -1;

@@ -18,6 +18,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 CASES = ROOT / "dv" / "tests" / "cases"
 GENERATOR = ROOT / "dv" / "model" / "gen.py"
+EXPECTER = ROOT / "dv" / "model" / "rand_expect.py"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 DESIGN_LISTS = ["rtl/gw.f", "rtl/chk/chk.f"]
 TESTBENCH_LIST = "dv/tb/tb.f"
@@ -32,6 +33,11 @@ DIRECTED = {
     "push_after_error": list(range(1, 7)),
 }
 
+# constrained-random runs: layers drawn by the testbench, expectations from the model
+RANDOM_SEEDS = list(range(1, 65))
+RANDOM_LAYERS = 24
+SOAK_FIRST_SEED = 1000
+
 
 @dataclass
 class Case:
@@ -41,6 +47,7 @@ class Case:
     directed: str = None
     perf: bool = False
     stim: Path = None
+    layers: int = 0
 
 
 @dataclass
@@ -56,7 +63,11 @@ def name_seed(name):
     return zlib.crc32(name.encode()) & 0x7FFF_FFFF
 
 
-def load_cases(include_accuracy):
+def random_case(seed, layers=RANDOM_LAYERS):
+    return Case(name=f"rand_s{seed}", seed=seed, layers=layers)
+
+
+def load_cases(include_accuracy, soak=0, layers=RANDOM_LAYERS):
     cases = []
     paths = sorted(CASES.glob("*.json"))
     if include_accuracy:
@@ -76,6 +87,8 @@ def load_cases(include_accuracy):
     for test, seeds in DIRECTED.items():
         for seed in seeds:
             cases.append(Case(name=f"dir_{test}_s{seed}", seed=seed, directed=test))
+    seeds = RANDOM_SEEDS + list(range(SOAK_FIRST_SEED, SOAK_FIRST_SEED + soak))
+    cases += [random_case(seed, layers) for seed in seeds]
     return cases
 
 
@@ -96,6 +109,10 @@ def selected(case, patterns):
     if not patterns:
         return True
     for pattern in patterns:
+        if re.fullmatch(r"rand_s\d+", pattern):
+            if case.name == pattern:
+                return True
+            continue
         if any(c in pattern for c in "*?["):
             if fnmatch.fnmatch(case.name, pattern):
                 return True
@@ -104,7 +121,7 @@ def selected(case, patterns):
     return False
 
 
-def build(build_dir, coverage, design):
+def build(build_dir, coverage, design, jobs):
     build_dir.mkdir(parents=True, exist_ok=True)
     log = build_dir / "build.log"
     for tool in ("verilator",):
@@ -122,7 +139,7 @@ def build(build_dir, coverage, design):
         "verilator",
         "--binary",
         "-j",
-        "0",
+        str(max(1, jobs)),
         "--assert",
         "--x-assign",
         "unique",
@@ -168,6 +185,45 @@ def find_stim(outdir):
     return found[0] if len(found) == 1 else None
 
 
+def draw_random(case, build_dir, outdir, timeout):
+    """Draw the layers in the testbench, then compute their expectations with the model."""
+    drawn = outdir / "drawn.txt"
+    stim = outdir / "stim.txt"
+    command = [
+        str(build_dir / "obj" / "Vtb"),
+        f"+draw={drawn}",
+        f"+seed={case.seed}",
+        f"+layers={case.layers}",
+        f"+verilator+seed+{case.seed % 0x7FFF_FFFF + 1}",
+        f"+verilator+coverage+file+{outdir / 'draw_coverage.dat'}",
+    ]
+    try:
+        with open(outdir / "draw.log", "w") as log:
+            process = subprocess.run(
+                command, cwd=outdir, stdout=log, stderr=subprocess.STDOUT, timeout=timeout
+            )
+    except subprocess.TimeoutExpired:
+        return None, "drawing timed out"
+    text = (outdir / "draw.log").read_text(errors="replace")
+    if process.returncode != 0 or "DRAWN" not in text or not drawn.exists():
+        return None, f"drawing failed, see {outdir / 'draw.log'}"
+    try:
+        expected = subprocess.run(
+            [sys.executable, str(EXPECTER), str(drawn), str(stim)],
+            cwd=ROOT,
+            capture_output=True,
+            text=True,
+            timeout=timeout,
+        )
+    except subprocess.TimeoutExpired:
+        return None, "model timed out"
+    (outdir / "expect.log").write_text(expected.stdout + expected.stderr)
+    if expected.returncode != 0 or not stim.exists():
+        lines = (expected.stderr or expected.stdout).strip().splitlines()
+        return None, "model failed: " + (lines[-1] if lines else "no output")
+    return stim, ""
+
+
 def run_case(case, build_dir, timeout, coverage):
     result = Result(case)
     start = time.time()
@@ -176,6 +232,13 @@ def run_case(case, build_dir, timeout, coverage):
         shutil.rmtree(outdir)
     outdir.mkdir(parents=True)
     arguments = [str(build_dir / "obj" / "Vtb")]
+    if case.layers:
+        stim, reason = draw_random(case, build_dir, outdir, timeout)
+        if stim is None:
+            result.reason = reason
+            result.seconds = time.time() - start
+            return result
+        case.stim = stim
     if case.directed:
         arguments += [f"+test={case.directed}", f"+seed={case.seed}"]
     else:
@@ -238,6 +301,44 @@ def run_case(case, build_dir, timeout, coverage):
 
 
 COVERAGE_TARGET = 90.0
+# the test plan asks for every declared covergroup bin
+COVER_BIN_TARGET = 100.0
+
+
+def cover_bins(merged):
+    """Count of every covergroup bin in the merged data, by group and bin name."""
+    bins = {}
+    for line in merged.read_text(errors="replace").splitlines():
+        match = re.match(r"^C '(.*)' (\d+)$", line)
+        if not match:
+            continue
+        fields = dict(
+            item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item
+        )
+        if fields.get("t") != "covergroup" or fields.get("bin_type") in ("ignore", "illegal"):
+            continue
+        group = fields.get("page", "").split("/")[-1].replace("__vlAnonCG_", "")
+        name = fields.get("h", fields.get("bin", "")).split(".", 1)[-1]
+        key = (group, name)
+        bins[key] = bins.get(key, 0) + int(match.group(2))
+    return bins
+
+
+def report_cover_bins(merged):
+    bins = cover_bins(merged)
+    if not bins:
+        print("covergroups: no bins found in the coverage data")
+        return False
+    groups = sorted({group for group, _ in bins})
+    for group in groups:
+        names = [name for g, name in bins if g == group]
+        hit = sum(1 for name in names if bins[(group, name)] > 0)
+        missed = [name for name in names if bins[(group, name)] == 0]
+        print(f"{group}: {hit} of {len(names)} bins" + (f", missed {' '.join(missed)}" if missed else ""))
+    hit = sum(1 for count in bins.values() if count > 0)
+    percent = 100.0 * hit / len(bins)
+    print(f"cover bins: {hit} of {len(bins)}, {percent:.1f}% (target {COVER_BIN_TARGET:.0f}%)")
+    return percent >= COVER_BIN_TARGET
 
 
 def merge_coverage(build_dir, results):
@@ -286,6 +387,8 @@ def merge_coverage(build_dir, results):
         print(f"rtl {kind}: {hit} of {len(points)}, {percent:.1f}% (target {COVERAGE_TARGET}%)")
         if percent < COVERAGE_TARGET:
             met = False
+    if not report_cover_bins(merged):
+        met = False
     print(f"merged coverage data in {merged.relative_to(ROOT)}")
     return met
 
@@ -306,6 +409,10 @@ def main():
     parser.add_argument("--define", action="append", default=[], metavar="NAME=VALUE",
                         help="Verilog define for the build, which then goes to its own folder")
     parser.add_argument("--cases", help="case folder to use instead of dv/tests/cases")
+    parser.add_argument("--soak", type=int, default=0, metavar="N",
+                        help=f"add N random seeds from {SOAK_FIRST_SEED}")
+    parser.add_argument("--layers", type=int, default=RANDOM_LAYERS,
+                        help="layers drawn per random seed")
     args = parser.parse_args()
 
     global CASES
@@ -316,7 +423,12 @@ def main():
         args.design = (args.design or DESIGN_LISTS) + [f"+define+{name}" for name in args.define]
         digest = zlib.crc32(" ".join(args.define).encode())
         build_dir = build_dir.with_name(f"{build_dir.name}_{digest:08x}")
-    cases = [] if args.stim else load_cases(args.accuracy)
+    cases = [] if args.stim else load_cases(args.accuracy, args.soak, args.layers)
+    known_names = {case.name for case in cases}
+    for pattern in args.patterns:
+        match = re.fullmatch(r"rand_s(\d+)", pattern)
+        if match and pattern not in known_names:
+            cases.append(random_case(int(match.group(1)), args.layers))
     for stim in args.stim:
         path = Path(stim).resolve()
         cases.append(Case(name=path.stem, seed=name_seed(path.stem), stim=path))
@@ -336,7 +448,7 @@ def main():
     if args.no_build and (build_dir / "obj" / "Vtb").exists():
         built, reason = True, ""
     else:
-        built, reason = build(build_dir, args.coverage, args.design)
+        built, reason = build(build_dir, args.coverage, args.design, args.jobs)
     if built:
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
             futures = [
@@ -366,6 +478,11 @@ def main():
     for result in results:
         detail = result.reason or " ".join(f"{name}={value}" for name, value in result.perf)
         print(f"{result.case.name:{width}}  {result.status:6}  {result.seconds:7.0f}  {detail}")
+    for result in results:
+        if result.status in ("FAIL", "XFAIL") and result.case.layers:
+            print(f"rerun {result.case.name} (seed {result.case.seed}): "
+                  f"{sys.executable} dv/run_tests.py --layers {result.case.layers} "
+                  f"{result.case.name}")
     passed = sum(r.status in ("PASS", "XPASS") for r in results)
     failed = sum(r.status == "FAIL" for r in results)
     xfailed = sum(r.status == "XFAIL" for r in results)

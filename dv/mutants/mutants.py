@@ -4,7 +4,9 @@
 draw: picks lines with shuf, an even share per unit and half in control
       logic, and appends rows to mutants.tsv. Rows already in the table are
       kept as they are.
-run:  applies each row to a copy of the tree and runs the row's test.
+run:  applies each row to a copy of the tree and runs the row's test. A row
+      whose line has moved is applied where its old text is found nearest to
+      the recorded line; a row whose old text is gone fails.
 """
 
 import argparse
@@ -180,16 +182,28 @@ def copy_tree(destination):
             shutil.copy2(source, target)
 
 
+def locate(lines, row):
+    """Index of the row's old text, the nearest match to its recorded line."""
+    recorded = int(row["line"]) - 1
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda i: (abs(i - recorded), i))
+
+
 def run_one(row, timeout):
     work = ROOT / "build" / "mutants" / row["id"]
     copy_tree(work)
     path = work / row["file"]
+    if not path.exists():
+        return row["id"], "line gone", f"{row['file']} no longer exists"
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "line gone", ""
+    index = locate(lines, row)
+    if index is None:
+        return row["id"], "line gone", f"no line of {row['file']} reads: {row['old']}"
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
+    moved = f"found at line {index + 1}" if index + 1 != int(row["line"]) else ""
 
     lint = subprocess.run(
         ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -197,10 +211,11 @@ def run_one(row, timeout):
         cwd=work, capture_output=True, text=True,
     )
     if lint.returncode != 0:
-        return row["id"], "build error", lint.stderr[-400:]
+        return row["id"], "build error", moved + "\n" + lint.stderr[-400:]
 
     if row["id"] in listed("equivalent.txt"):
-        return prove_equivalent(row, work, path)
+        mutant, status, tail = prove_equivalent(row, work, path)
+        return mutant, status, moved + "\n" + tail
 
     test = row["test"]
     if test.startswith("top:"):
@@ -212,9 +227,9 @@ def run_one(row, timeout):
         result = subprocess.run(command, cwd=work, capture_output=True, text=True,
                                 timeout=timeout, env=env)
     except subprocess.TimeoutExpired:
-        return row["id"], "timeout", ""
+        return row["id"], "timeout", moved
     status = "killed" if result.returncode != 0 else "survived"
-    return row["id"], status, (result.stdout + result.stderr)[-400:]
+    return row["id"], status, moved + "\n" + (result.stdout + result.stderr)[-400:]
 
 
 def listed(name):
@@ -252,17 +267,23 @@ def run(args):
         rows = [row for row in rows if row["unit"] in args.units.split(",")]
     results = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for mutant, status, tail in pool.map(lambda row: run_one(row, args.timeout), rows):
+        futures = [pool.submit(run_one, row, args.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            mutant, status, tail = future.result()
             results[mutant] = status
-            print(f"{mutant} {status}", flush=True)
+            note = tail.splitlines()[0] if tail.startswith("found at") else ""
+            print(f"{mutant} {status} {note}".rstrip(), flush=True)
             if status not in ("killed", "survived", "equivalent"):
-                print(tail)
+                print(tail.strip())
     waived = listed("waived.txt")
+    gone = sorted(m for m, s in results.items() if s == "line gone")
     failed = [m for m, s in results.items()
-              if s not in ("killed", "equivalent") and m not in waived]
+              if s not in ("killed", "equivalent") and (m not in waived or m in gone)]
     print(f"{sum(s == 'killed' for s in results.values())} killed, "
           f"{sum(s == 'equivalent' for s in results.values())} proved equivalent, "
           f"{len(waived & set(results))} waived, {len(failed)} not accounted for")
+    if gone:
+        print("old text gone, row to be redrawn: " + " ".join(gone))
     return 1 if failed else 0
 
 

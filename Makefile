@@ -4,6 +4,13 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
+# CI runs the checks side by side, at most CI_JOBS recipes at once. The top-level cases of
+# make test run once, in the coverage build, which gives their results and the coverage
+# together, so CI takes only the other parts of test from CI_TEST.
+CI_JOBS ?= 4
+CI_TEST := unit model-test
+CI_CHECKS := mutants coverage formal $(CI_TEST) lint elab
+
 RTL_F := rtl/gw.f
 CHK_F := rtl/chk/chk.f
 TOP := gw_top
@@ -13,11 +20,14 @@ UNIT_TESTS :=
 -include dv/unit/*/unit.mk
 -include formal/formal.mk
 
-.PHONY: all ci lint elab test unit model-test top-test accuracy perf coverage formal mutants synth pnr clean
+.PHONY: all ci ci-checks lint elab test unit model-test top-test accuracy perf coverage formal mutants synth pnr clean
 
 all: ci
 
-ci: lint test elab coverage formal mutants
+ci:
+	$(MAKE) -k -j $(CI_JOBS) --output-sync=target ci-checks
+
+ci-checks: $(CI_CHECKS)
 
 # lint of the shipped build and of the simulation build with checkers
 lint:

@@ -222,7 +222,11 @@ def run_one(row, timeout):
         command = [sys.executable, "dv/run_tests.py", "--jobs", "1", test[4:]]
     else:
         command = ["make", f"ROOT={work}", test]
-    env = dict(os.environ, TMPDIR="/tmp")
+    # rows run side by side under the runner's own job count, so each make starts afresh
+    # rather than joining the job server of a make that called the runner
+    env = {key: value for key, value in os.environ.items()
+           if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    env["TMPDIR"] = "/tmp"
     try:
         result = subprocess.run(command, cwd=work, capture_output=True, text=True,
                                 timeout=timeout, env=env)

@@ -233,9 +233,52 @@ belongs to an outstanding burst, that the outstanding counts stay within 16
 reads and 8 writes, that the bursts of a request add up to its beats, that
 WLAST and the strobed byte count match each request, and that no burst crosses
 4 KiB. The gw_csr harness proves that records come in push order, one per
-accepted descriptor, with PENDING plus RECORDS never above eight. The depths
-are stated in the sby files and in the README. Each property also runs as a
-concurrent assertion in a Verilator simulation of its harness.
+accepted descriptor, with PENDING plus RECORDS never above eight. Each
+property also runs as a concurrent assertion in a Verilator simulation of its
+harness, with the full request sizes of the simulation build.
+
+In the proofs a read or write request has one or two rows of 1 to 32 bytes, a
+pitch below 32 bytes or equal to the row, and a base either low in memory or
+within 32 bytes of a 4 KiB boundary. Only the cone of the checks is kept in
+the model. Every bounded task is paired with a cover task of the same harness
+and depth, which fails when its scenario is not reached, so each depth below
+is shown to contain the scenario named. The squash tasks allow every behaviour
+of the plain tasks, so the plain covers hold for them as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Task
+     - Depth
+     - Scenario reached within the depth
+   * - ``gw_dma`` ``read``
+     - 11 steps
+     - a two-row request with a burst per row, from acceptance to its last
+       stored word (cover ``read_reach``, step 10)
+   * - ``gw_dma`` ``read_squash``
+     - 12 steps
+     - as ``read``, with layers squashed at any time
+   * - ``gw_dma`` ``write``
+     - 12 steps
+     - a write request from acceptance to its done (cover ``write_reach``,
+       step 11)
+   * - ``gw_dma`` ``write_squash``
+     - 12 steps
+     - as ``write``, with layers squashed at any time
+   * - ``gw_dma`` ``ar_page``
+     - unbounded (PDR)
+     - no read burst crosses 4 KiB
+   * - ``gw_csr`` ``order``
+     - 26 steps
+     - two layers pushed, handed over, completed and popped in order (cover
+       ``reach``, step 18)
+   * - ``gw_csr`` ``registers``
+     - 20 steps
+     - as ``order``, with STATUS and REC_INFO reads checked
+
+The bounded tasks do not reach a full queue of outstanding bursts or eight
+queued layers. Those states are reached only by the Verilator runs.
 
 Mutants
 -------
@@ -243,8 +286,11 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn with ``shuf`` as an
 even share per unit with half of them in control logic, and each fault taken
 from a fixed list of operators. ``make mutants`` applies each row to a copy of
-the tree, checks that it builds, and runs the row's test. A failing test or a
-fired watchdog kills the mutant. A build error or a wall-clock time-out does
+the tree, checks that it builds, and runs the row's test, with several rows
+running at a time. When other changes have moved a row's line, the row is
+applied where its old text is found nearest to the recorded line number. A row
+whose old text is gone fails the run and is named, to be dropped and redrawn.
+A failing test or a fired watchdog kills the mutant. A build error or a wall-clock time-out does
 not. Rows leave the table only when they do not build or their line is gone.
 They are then kept in ``dv/mutants/dropped.tsv`` with the reason, and later
 draws, which only add rows, never take their lines again. A survivor that no input can

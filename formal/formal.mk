@@ -6,8 +6,8 @@ FORMAL_JOBS ?= 6
 SIM_CYCLES ?= 50000
 export TMPDIR := /tmp
 
-DMA_TASKS := read read_squash write write_squash ar_page
-CSR_TASKS := order registers
+DMA_TASKS := read read_squash write write_squash ar_page read_reach write_reach
+CSR_TASKS := order registers reach
 
 VLT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -O1 \
   --top-module gw_sim_fv -Mdir obj -o Vsim
@@ -16,13 +16,13 @@ VLT_PKG := -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/if/if.f -F $(ROOT)/rtl/lib/li
 
 .PHONY: formal formal-dma formal-csr formal-sim formal-sim-dma formal-sim-dma-squash formal-sim-csr
 
-# Both sby runs go in parallel to stay within the CI budget. sby exits nonzero on a failed,
-# errored or undecided task, and the recipe fails if either run does. MAKEFLAGS is cleared for
-# sby, which would otherwise take its task slots from the two of this make.
+# The sby runs and the harness simulations go in parallel to stay within the CI budget. sby
+# exits nonzero on a failed, errored or undecided task, and on a cover task whose scenario is
+# not reached within its depth, and the recipe fails if any run does. MAKEFLAGS is cleared for
+# sby, which would otherwise take its task slots from this make.
 formal:
 	mkdir -p $(FORMAL_BUILD)
-	$(MAKE) -f $(FORMAL_MK) ROOT=$(ROOT) -j2 formal-dma formal-csr
-	$(MAKE) -f $(FORMAL_MK) ROOT=$(ROOT) formal-sim
+	$(MAKE) -f $(FORMAL_MK) ROOT=$(ROOT) -j5 formal-dma formal-csr formal-sim
 
 formal-dma:
 	mkdir -p $(FORMAL_BUILD)

@@ -1,20 +1,26 @@
 [tasks]
 order
 registers
+reach
 
 [options]
 order: mode bmc
 order: depth 26
 registers: mode bmc
 registers: depth 20
+reach: mode cover
+reach: depth 20
 
+# smtbmc and abc bmc3 run side by side, and the first to finish decides
 [engines]
-order: smtbmc yices
-registers: smtbmc yices
+smtbmc yices
+order: abc bmc3
+registers: abc bmc3
 
 [script]
 registers: read_slang -DFORMAL -DGW_FV_APB_READS -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f rtl/csr/gw_csr.sv formal/gw_csr_check_fv.sv formal/gw_csr_fv.sv --top gw_csr_fv
 order: read_slang -DFORMAL -DGW_FV_NARROW -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f rtl/csr/gw_csr.sv formal/gw_csr_check_fv.sv formal/gw_csr_fv.sv --top gw_csr_fv
+reach: read_slang -DFORMAL -DGW_FV_REACH -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f rtl/csr/gw_csr.sv formal/gw_csr_check_fv.sv formal/gw_csr_fv.sv --top gw_csr_fv
 prep -flatten -top gw_csr_fv
 memory_map
 opt -fast

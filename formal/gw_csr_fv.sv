@@ -304,6 +304,10 @@ module gw_csr_fv
 
   assume property (@(posedge clk) started || !rst_n);
 
+`ifdef GW_FV_REACH
+  // two layers pushed, handed over, completed and popped in order
+  cover property (@(posedge clk) rst_n && (pop_ptr == PTR_W'(2)));
+`else
   assert property (@(posedge clk) !rst_n || counts_ok);
   assert property (@(posedge clk) !rst_n || order_ok);
   assert property (@(posedge clk) !rst_n || !desc_take || handoff_ok);
@@ -313,6 +317,7 @@ module gw_csr_fv
 `ifdef GW_FV_APB_READS
   assert property (@(posedge clk) !rst_n || !read_done || apb.paddr != REG_STATUS || status_ok);
   assert property (@(posedge clk) !rst_n || !read_done || apb.paddr != REG_REC_INFO || info_ok);
+`endif
 `endif
 `else
   default clocking cb @(posedge clk);

@@ -4,24 +4,37 @@ read_squash
 write
 write_squash
 ar_page
+read_reach
+write_reach
 
 [options]
 read: mode bmc
-read: depth 10
+read: depth 11
 read_squash: mode bmc
 read_squash: depth 12
 write: mode bmc
-write: depth 11
+write: depth 12
 write_squash: mode bmc
 write_squash: depth 12
 ar_page: mode prove
+read_reach: mode cover
+read_reach: depth 11
+write_reach: mode cover
+write_reach: depth 12
 
+# smtbmc and abc bmc3 run side by side, and the first to finish decides
 [engines]
 read: smtbmc yices
+read: abc bmc3
 read_squash: smtbmc yices
+read_squash: abc bmc3
 write: smtbmc yices
+write: abc bmc3
 write_squash: smtbmc yices
+write_squash: abc bmc3
 ar_page: abc pdr
+read_reach: smtbmc yices
+write_reach: smtbmc yices
 
 [script]
 read: read_slang -DFORMAL -DGW_FV_READ -DGW_FV_READ_ONLY -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
@@ -29,7 +42,22 @@ read_squash: read_slang -DFORMAL -DGW_FV_READ -DGW_FV_READ_ONLY -DGW_FV_SQUASH -
 write: read_slang -DFORMAL -DGW_FV_WRITE -DGW_FV_WRITE_ONLY -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
 write_squash: read_slang -DFORMAL -DGW_FV_WRITE -DGW_FV_WRITE_ONLY -DGW_FV_SQUASH -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
 ar_page: read_slang -DFORMAL -DGW_FV_AR_PAGE -DGW_FV_SQUASH -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
+read_reach: read_slang -DFORMAL -DGW_FV_REACH_READ -DGW_FV_READ_ONLY -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
+write_reach: read_slang -DFORMAL -DGW_FV_REACH_WRITE -DGW_FV_WRITE_ONLY -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
 prep -flatten -top gw_dma_fv
+memory_map
+opt -fast
+
+# Only the cone of the checks is kept. Unused payload bits of the queues would otherwise stay
+# in the model, because a queue word is one memory cell, and slow every step of the solver.
+splitcells
+splitnets
+select -set cone t:$check %ci*
+select @cone %n
+delete
+select -clear
+opt_clean
+opt -fast
 
 [files]
 rtl ../rtl

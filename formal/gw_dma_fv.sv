@@ -13,12 +13,13 @@ module gw_dma_fv
   localparam int PAGE_BEAT_W = $clog2(PAGE_BYTES / AXI_STRB_W);
   localparam int WORD_LANE_W = $clog2(WORD_BYTES);
 `ifdef FORMAL
-  // short requests near a page end, so that bursts meet the 4 KiB boundary early
+  // short requests near a page end, so that bursts meet the 4 KiB boundary early, and few
+  // enough free bits that the bounded proofs reach a whole request
   localparam int ROWS_MAX = 2;
-  localparam int ROW_BYTES_PICK_W = 6;
-  localparam int BASE_PICK_W = 6;
-  localparam int PITCH_PICK_W = 6;
-  localparam int DEST_PICK_W = 4;
+  localparam int ROW_BYTES_PICK_W = 5;
+  localparam int BASE_PICK_W = 5;
+  localparam int PITCH_PICK_W = 5;
+  localparam int DEST_PICK_W = 2;
   localparam int LAYER_PICK_W = 1;
 `else
   localparam int ROWS_MAX = 4;
@@ -335,6 +336,7 @@ module gw_dma_fv
   // read requests, held until taken, at most two in flight
   typedef struct packed {
     logic live;
+    logic merged;
     logic [SEQ_W-1:0] seq;
     client_e client;
     logic [LAYER_W-1:0] layer;
@@ -499,6 +501,7 @@ module gw_dma_fv
         rd_seq <= rd_seq + 1'b1;
         rd_slot[rd_seq[0]].live <= 1'b1;
         rd_slot[rd_seq[0]].seq <= rd_seq;
+        rd_slot[rd_seq[0]].merged <= (rd_req.req.pitch == ADDR_W'(rd_req.req.row_bytes));
         rd_slot[rd_seq[0]].client <= rd_req.req.client;
         rd_slot[rd_seq[0]].layer <= rd_req.req.layer;
         rd_slot[rd_seq[0]].dest <= rd_req.req.dest;
@@ -667,6 +670,22 @@ module gw_dma_fv
   end
 
   assume property (@(posedge clk) started || !rst_n);
+
+  // scenarios that the bounded proofs must reach: a two-row request with a row per burst
+  // whose last word is stored, and a write request reported done
+  logic [CLIENTS-1:0] two_row_end;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_two_row
+    assign two_row_end[c] = fill_take[c] && fill_found[c] && fill_req_end[c]
+        && (rd_slot[fill_slot[c]].rows == ROWS_W'(2)) && !rd_slot[fill_slot[c]].merged;
+  end
+
+`ifdef GW_FV_REACH_READ
+  cover property (@(posedge clk) rst_n && (two_row_end != '0));
+`endif
+`ifdef GW_FV_REACH_WRITE
+  cover property (@(posedge clk) rst_n && wr_req.done);
+`endif
 
 `ifdef GW_FV_AR_PAGE
   assert property (@(posedge clk) !rst_n || !axi.arvalid || ar_in_page);

@@ -52,23 +52,30 @@ and tensors move through the block's own 128-bit AXI4 manager.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, Python 3.11 with
-NumPy, onnx and onnxruntime (`dv/requirements.txt`). The test command is
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
+Yices and ABC, eqy, and Python 3.11 with NumPy, onnx, onnxruntime and pytest
+(`dv/requirements.txt`). The test command is
 
     make ci
 
-which runs `lint`, `test` and `elab`. `bash .ci/run` installs the Python
-packages into `build/venv` and then runs the same command.
+which runs `lint`, `test`, `elab`, `coverage`, `formal` and `mutants`, up to
+`CI_JOBS` (default 4) of them at a time. The top-level cases of `test` run
+once, in the coverage build, and `make coverage` reports each case's result as
+well as the coverage. The other parts of `test` (`CI_TEST` in the Makefile) run
+on their own. `bash .ci/run` installs any missing system packages with apt and
+the Python packages into `build/venv`, and then runs `make ci`. It uses nothing
+from the home folder.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the block, with and without the checkers. Waivers are in `rtl/lint/gw.vlt`, each with its reason. |
 | `make test` | unit testbenches, model self-checks, and every top-level case through `dv/run_tests.py` |
 | `make elab` | Yosys reads the whole block and checks for latches, loops, undriven and multiply driven nets |
+| `make coverage` | every top-level case and the accuracy layers in a coverage build, with line and branch coverage of `rtl/` against 90% |
 | `make perf` | the utilization and gap cases only |
 | `make accuracy` | the 40 accuracy layers on the RTL, compared against onnxruntime |
-| `make formal` | SymbiYosys proofs |
-| `make mutants` | the mutant table against each row's test |
+| `make formal` | SymbiYosys proofs, the cover tasks that check their depths, and Verilator runs of the same properties |
+| `make mutants` | the mutant table against each row's test, several rows at a time |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (not part of CI) |
 
 ## Measured results
@@ -87,7 +94,7 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Gap, two 1×1 14×14 layers of eight groups | ≤ 64 cycles | 0 | `make perf` (`perf_param_gap_1x1`) |
 | Gap, reader of a tensor written by two layers | ≤ 64 cycles | 3,637 | `make perf` (`perf_concat_gap`) |
 | Accuracy, 40 layers against onnxruntime float Conv, within 1 LSB | ≥ 99.5% | 100% (71,960 outputs) | `make accuracy` |
-| RTL line coverage, top-level cases | ≥ 90% | 98.6% (2,926 of 2,969) | `make coverage` |
+| RTL line coverage, top-level cases | ≥ 90% | 98.6% (2,932 of 2,975) | `make coverage` |
 | RTL branch coverage, top-level cases | ≥ 90% | 97.2% (1,127 of 1,159) | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants`, run unit by unit |
 
@@ -95,10 +102,17 @@ The RTL output of every accuracy layer is compared byte for byte with the
 reference model by the testbench, and the model's output is compared with
 onnxruntime.
 
-Formal proofs (`make formal`) are bounded except one. The DMA read and write
-tasks reach 10 to 12 steps, the completion-order tasks 20 and 26 steps, and
-the 4 KiB rule for read bursts is proved unbounded. The same properties run as
-concurrent assertions in Verilator simulations of the formal harnesses.
+Formal proofs (`make formal`) are bounded except one. The DMA read task reaches
+11 steps, enough for a two-row request with a burst per row to be accepted,
+read and stored to its last word (step 10). The write task reaches 12 steps,
+enough for a write request to be accepted, written and reported done (step
+11). The squash variants reach 12 steps. The completion-order tasks reach 26
+and 20 steps, enough for two layers to be pushed, completed and popped in
+order (step 18). A cover task for each scenario fails `make formal` if its
+depth no longer reaches it. The 4 KiB rule for read bursts is proved
+unbounded. The same properties run as concurrent assertions in Verilator
+simulations of the formal harnesses. The test plan lists the request sizes
+that the proofs allow.
 
 Not run yet: `make synth` and `make pnr` (OpenROAD flow on ASAP7), the timing
 of the full-size design at 480 MHz, and the gate-level check of the netlist in
@@ -125,9 +139,13 @@ yet built, or a weakness found by review. Failing cases are also listed in
   crosses of 1×1 with padding can never be hit because such pushes are
   refused. Verilator ignores `binsof`, so the unreachable bins cannot be
   excluded in the covergroup.
-- The formal proofs are bounded at shallow depths (10 to 12 steps for the DMA,
-  20 and 26 for completion order). They do not reach a write request's
-  completion or a two-row read request, which the Verilator runs cover.
+- The formal proofs are bounded (11 and 12 steps for the DMA, 20 and 26 for
+  completion order) except the 4 KiB rule. They reach one whole request of
+  each kind and two queued layers, but not a full set of outstanding bursts or
+  a full descriptor queue, which only the Verilator runs reach. The proofs
+  allow requests of at most two rows of 32 bytes. k-induction and PDR on the
+  completion-order harness, with queue-content invariants added, stayed
+  undecided in runs of 5 to 15 minutes.
 - No test yet pushes a descriptor as early as the block allows after an error
   is cleared with the maximum reads and writes outstanding.
 - `make synth`, `make pnr`, timing at 480 MHz and the gate-level check have not

@@ -20,14 +20,16 @@ UNIT_TESTS :=
 -include dv/unit/*/unit.mk
 -include formal/formal.mk
 
-.PHONY: all ci ci-checks lint elab test unit model-test top-test accuracy perf coverage formal mutants synth pnr clean
+.PHONY: all ci lint elab test unit model-test top-test accuracy perf coverage formal mutants synth pnr clean
 
 all: ci
 
 ci:
-	$(MAKE) -k -j $(CI_JOBS) --output-sync=target ci-checks
+	$(MAKE) -k -j $(CI_JOBS) --output-sync=target $(addprefix ci-,$(CI_CHECKS))
 
-ci-checks: $(CI_CHECKS)
+ci-%:
+	@start=$$(date +%s); status=0; $(MAKE) --no-print-directory $* || status=$$?; \
+	echo "ci: $* finished with status $$status in $$(( $$(date +%s) - start )) s"; exit $$status
 
 # lint of the shipped build and of the simulation build with checkers
 lint:

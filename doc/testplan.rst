@@ -286,8 +286,9 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn with ``shuf`` as an
 even share per unit with half of them in control logic, and each fault taken
 from a fixed list of operators. ``make mutants`` applies each row to a copy of
-the tree, checks that it builds, and runs the row's test, with several rows
-running at a time. When other changes have moved a row's line, the row is
+the tree, checks that slang elaborates the block, and runs the row's test,
+with several rows running at a time. A Verilator error in the test's own build
+counts as a build error. When other changes have moved a row's line, the row is
 applied where its old text is found nearest to the recorded line number. A row
 whose old text is gone fails the run and is named, to be dropped and redrawn.
 A failing test or a fired watchdog kills the mutant. A build error or a wall-clock time-out does

@@ -63,6 +63,7 @@ CONTROL = re.compile(
     r"valid|ready|state|count|ptr|done|first|last|end|flush|squash|busy|"
     r"credit|pending|full|empty|err|abort|hold|stall|wrap|issue|grant|idle"
 )
+BUILD_FAILED = re.compile(r"^%Error: (Exiting due to|.*exited with)", re.MULTILINE)
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|localparam|typedef|assert|bind|for)")
 
 
@@ -205,13 +206,14 @@ def run_one(row, timeout):
     path.write_text("".join(lines))
     moved = f"found at line {index + 1}" if index + 1 != int(row["line"]) else ""
 
+    # slang elaborates the whole block in about a second, where a Verilator lint per row cost
+    # more than the unit build; Verilator errors in the test's own build are caught below
     lint = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-         "-F", "rtl/gw.f", "--top-module", "gw_top"],
+        ["slang", "--quiet", "-F", "rtl/gw.f", "--top", "gw_top"],
         cwd=work, capture_output=True, text=True,
     )
     if lint.returncode != 0:
-        return row["id"], "build error", moved + "\n" + lint.stderr[-400:]
+        return row["id"], "build error", moved + "\n" + (lint.stdout + lint.stderr)[-400:]
 
     if row["id"] in listed("equivalent.txt"):
         mutant, status, tail = prove_equivalent(row, work, path)
@@ -232,8 +234,14 @@ def run_one(row, timeout):
                                 timeout=timeout, env=env)
     except subprocess.TimeoutExpired:
         return row["id"], "timeout", moved
-    status = "killed" if result.returncode != 0 else "survived"
-    return row["id"], status, moved + "\n" + (result.stdout + result.stderr)[-400:]
+    output = result.stdout + result.stderr
+    if result.returncode == 0:
+        status = "survived"
+    elif BUILD_FAILED.search(output):
+        status = "build error"
+    else:
+        status = "killed"
+    return row["id"], status, moved + "\n" + output[-400:]
 
 
 def listed(name):

@@ -240,10 +240,10 @@ harness, with the full request sizes of the simulation build.
 In the proofs a read or write request has one or two rows of 1 to 32 bytes, a
 pitch below 32 bytes or equal to the row, and a base either low in memory or
 within 32 bytes of a 4 KiB boundary. The DMA model keeps only the cone of
-the checks. Every bounded task is paired with a cover task of the same harness
-and depth, which fails when its scenario is not reached, so each depth below
-is shown to contain the scenario named. The squash tasks allow every behaviour
-of the plain tasks, so the plain covers hold for them as well.
+the checks. Each scenario below has a cover task, which fails when the
+scenario is not reached within a depth no greater than that of the proofs
+listed with it. The squash tasks allow every behaviour of the plain tasks, so
+the plain covers hold for them as well.
 
 .. list-table::
    :header-rows: 1

@@ -11,11 +11,10 @@ registers: depth 20
 reach: mode cover
 reach: depth 20
 
-# smtbmc and abc bmc3 run side by side, and the first to finish decides
 [engines]
-smtbmc yices
 order: abc bmc3
 registers: abc bmc3
+reach: smtbmc yices
 
 [script]
 registers: read_slang -DFORMAL -DGW_FV_APB_READS -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f rtl/csr/gw_csr.sv formal/gw_csr_check_fv.sv formal/gw_csr_fv.sv --top gw_csr_fv

@@ -22,15 +22,10 @@ read_reach: depth 11
 write_reach: mode cover
 write_reach: depth 12
 
-# smtbmc and abc bmc3 run side by side, and the first to finish decides
 [engines]
-read: smtbmc yices
 read: abc bmc3
-read_squash: smtbmc yices
 read_squash: abc bmc3
-write: smtbmc yices
 write: abc bmc3
-write_squash: smtbmc yices
 write_squash: abc bmc3
 ar_page: abc pdr
 read_reach: smtbmc yices

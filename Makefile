@@ -4,6 +4,13 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
+# CI runs the checks side by side, at most CI_JOBS recipes at once. The top-level cases of
+# make test run once, in the coverage build, which gives their results and the coverage
+# together, so CI takes only the other parts of test from CI_TEST.
+CI_JOBS ?= 4
+CI_TEST := unit model-test
+CI_CHECKS := mutants coverage formal $(CI_TEST) lint elab
+
 RTL_F := rtl/gw.f
 CHK_F := rtl/chk/chk.f
 TOP := gw_top
@@ -17,7 +24,12 @@ UNIT_TESTS :=
 
 all: ci
 
-ci: lint test elab coverage formal mutants
+ci:
+	$(MAKE) -k -j $(CI_JOBS) --output-sync=target $(addprefix ci-,$(CI_CHECKS))
+
+ci-%:
+	@start=$$(date +%s); status=0; $(MAKE) --no-print-directory $* || status=$$?; \
+	echo "ci: $* finished with status $$status in $$(( $$(date +%s) - start )) s"; exit $$status
 
 # lint of the shipped build and of the simulation build with checkers
 lint:

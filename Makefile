@@ -13,7 +13,8 @@ UNIT_TESTS :=
 -include dv/unit/*/unit.mk
 -include formal/formal.mk
 
-.PHONY: all ci lint elab test unit model-test top-test accuracy perf coverage formal mutants synth pnr clean
+.PHONY: all ci lint elab test unit model-test top-test reduced-test accuracy perf coverage formal mutants synth pnr \
+	gate gate-netlist gate-test gate-reset clean
 
 all: ci
 
@@ -30,7 +31,7 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 
-test: unit model-test top-test
+test: unit model-test top-test reduced-test
 
 unit: $(UNIT_TESTS)
 
@@ -40,6 +41,13 @@ model-test:
 
 top-test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
+
+# four-lane cases on the configuration that make pnr lays out
+REDUCED_DEFINES := GW_LANES=4 GW_ACT_WORDS=2048 GW_WGT_WORDS=256 GW_OBUF_WORDS=256
+REDUCED_ARGS := --cases dv/tests/cases/reduced $(addprefix --define ,$(REDUCED_DEFINES))
+
+reduced-test:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(REDUCED_ARGS) 'reduced_*'
 
 accuracy:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --accuracy 'accuracy/*'
@@ -59,6 +67,42 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+# gate level on the reduced configuration's synthesized netlist
+GATE := $(BUILD)/gate
+GATE_SYN := $(BUILD)/syn/results/asap7/grasswren/reduced
+CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+FAKERAM := dv/gate/fakeram7_256x256.v dv/gate/fakeram7_64x256.v
+
+gate: gate-test gate-reset
+
+$(GATE_SYN)/1_2_yosys.v:
+	$(MAKE) -C syn synth VARIANT=reduced
+
+$(GATE)/gw_top_gate.v: $(GATE_SYN)/1_2_yosys.v dv/gate/gate_netlist.tcl
+	mkdir -p $(GATE)
+	$(MAKE) -s -C syn files
+	$(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk SYN_DIR=$(ROOT)/syn \
+	  SYN_BUILD=$(BUILD)/syn WORK_HOME=$(BUILD)/syn FLOW_VARIANT=reduced print-WC_LIB_FILES \
+	  | sed -n 's/^WC_LIB_FILES: //p' > $(GATE)/libs.txt
+	test -s $(GATE)/libs.txt
+	GATE_LIBS="$$(cat $(GATE)/libs.txt)" GATE_DIR=$(ROOT)/dv/gate GATE_NETLIST=$< GATE_OUT=$@ \
+	  yosys -q -l $(GATE)/netlist.log -c dv/gate/gate_netlist.tcl
+
+gate-netlist: $(GATE)/gw_top_gate.v
+
+# the class-based testbench on the flattened netlist, one four-lane case
+gate-test: $(GATE)/gw_top_gate.v
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --cases dv/tests/cases/reduced --define GW_GATE_NETLIST \
+	  --design $(GATE)/gw_top_gate.v $(addprefix --design ,$(FAKERAM)) reduced_conv3x3_c4
+
+# every flop and macro starting unknown, with the platform's cell models
+gate-reset: $(GATE_SYN)/1_2_yosys.v
+	mkdir -p $(GATE)
+	iverilog -g2012 -o $(GATE)/reset_x.vvp -s tb_reset_x dv/gate/tb_reset_x.v $(FAKERAM) \
+	  $< $(wildcard $(CELL_MODELS)/asap7sc7p5t_*.v)
+	vvp -n $(GATE)/reset_x.vvp | tee $(GATE)/reset_x.log
+	grep -q '^TEST PASSED' $(GATE)/reset_x.log
 
 clean:
 	rm -rf $(BUILD)

@@ -6,7 +6,7 @@ FLOW := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk \
 VARIANT ?= full
 export TMPDIR ?= /tmp
 
-.PHONY: files synth pnr
+.PHONY: files synth pnr pnr-report
 
 files:
 	mkdir -p $(BUILD)
@@ -18,5 +18,15 @@ files:
 synth: files
 	$(FLOW) synth
 
+# layout runs the reduced configuration, see the README
+PNR_VARIANT := reduced
+PNR_FLOW = $(FLOW) FLOW_VARIANT=$(PNR_VARIANT)
+
 pnr: files
-	$(FLOW)
+	$(PNR_FLOW)
+	$(MAKE) pnr-report
+
+pnr-report:
+	$(PNR_FLOW) print-RESULTS_DIR print-REPORTS_DIR print-LOG_DIR print-WC_LIB_FILES \
+	  print-BC_LIB_FILES > $(BUILD)/pnr_$(PNR_VARIANT)_vars.txt
+	python3 $(SYN_DIR)/pnr_report.py $(BUILD)/pnr_$(PNR_VARIANT)_vars.txt

@@ -24,3 +24,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export NUM_CORES ?= $(shell nproc)
+
+# reduced layout configuration
+ifeq ($(FLOW_VARIANT),reduced)
+export GW_DEFINES = -DGW_LANES=4 -DGW_ACT_WORDS=2048 -DGW_WGT_WORDS=256 -DGW_OBUF_WORDS=256
+export SYNTH_MEMORY_MAX_BITS = 8192
+endif

@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+"""Read the layout flow's reports and fail on any missed criterion or missing report."""
+
+import argparse
+import fnmatch
+import os
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+
+FINISH_SECTIONS = [
+    "finish report_tns",
+    "finish report_wns",
+    "finish report_worst_slack",
+    "finish report_checks -path_delay min",
+    "finish report_checks -path_delay max",
+    "finish setup_violation_count",
+    "finish hold_violation_count",
+]
+
+CHECK_KEYS = [
+    "signal_nets",
+    "unrouted_nets",
+    "setup_ws WC",
+    "hold_ws WC",
+    "setup_tns WC",
+    "hold_tns WC",
+    "setup_ws BC",
+    "hold_ws BC",
+    "setup_tns BC",
+    "hold_tns BC",
+    "cells",
+    "macros",
+    "die_um",
+]
+
+
+def read_vars(path):
+    values = {}
+    for line in Path(path).read_text().splitlines():
+        name, sep, value = line.partition(": ")
+        if sep:
+            values[name.strip()] = value.strip()
+    return values
+
+
+def route_violations(log_text):
+    found = re.findall(r"Number of violations = (\d+)", log_text)
+    return int(found[-1]) if found else None
+
+
+def drc_report_count(text):
+    return len(re.findall(r"^\s*violation type:", text, re.MULTILINE))
+
+
+def port_names(text):
+    ports = {}
+    for direction, name in re.findall(r"^CHECK port (\w+) (\S+)$", text, re.MULTILINE):
+        ports[name] = direction
+    return ports
+
+
+def port_delays(sdc_text):
+    """Map (command, bound) to the port patterns it names."""
+    delays = {}
+    for line in sdc_text.splitlines():
+        match = re.match(r"^(set_input_delay|set_output_delay)\s(.*)$", line)
+        if not match:
+            continue
+        command, rest = match.groups()
+        bounds = [b for b in ("min", "max") if f"-{b}" in rest.split()] or ["min", "max"]
+        patterns = re.findall(r"get_ports\s+\{?([^}\]]+)\}?\]", rest)
+        names = []
+        for pattern in patterns:
+            names += pattern.replace("{", " ").replace("}", " ").split()
+        for bound in bounds:
+            delays.setdefault((command, bound), []).extend(names)
+    return delays
+
+
+def covered(name, patterns):
+    return any(fnmatch.fnmatchcase(name, p) or fnmatch.fnmatchcase(name, p.replace("\\", ""))
+               for p in patterns)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("vars", help="file of NAME: VALUE lines printed by the flow")
+    parser.add_argument("--clock-port", default="clk")
+    args = parser.parse_args()
+
+    flow = read_vars(args.vars)
+    failures = []
+    figures = {}
+
+    for name in ("RESULTS_DIR", "REPORTS_DIR", "LOG_DIR", "WC_LIB_FILES", "BC_LIB_FILES"):
+        if not flow.get(name):
+            failures.append(f"flow variable {name} not printed")
+    if failures:
+        for failure in failures:
+            print(f"FAIL {failure}")
+        return 1
+    results = Path(flow["RESULTS_DIR"])
+    reports = Path(flow["REPORTS_DIR"])
+    logs = Path(flow["LOG_DIR"])
+
+    needed = [
+        results / "6_final.odb",
+        results / "6_final.sdc",
+        results / "6_final.spef",
+        reports / "6_finish.rpt",
+        reports / "5_route_drc.rpt",
+        logs / "5_2_route.log",
+        logs / "6_report.log",
+    ]
+    missing = [str(path) for path in needed if not path.exists()]
+    if missing:
+        for path in missing:
+            print(f"FAIL missing {path}")
+        return 1
+
+    # flow reports
+    finish = (reports / "6_finish.rpt").read_text(errors="replace")
+    for section in FINISH_SECTIONS:
+        if section not in finish:
+            failures.append(f"6_finish.rpt has no section '{section}'")
+
+    violations = route_violations((logs / "5_2_route.log").read_text(errors="replace"))
+    if violations is None:
+        failures.append("5_2_route.log has no violation count")
+    else:
+        figures["router DRC violations (log)"] = violations
+        if violations:
+            failures.append(f"detailed route ended with {violations} violations")
+    drc_count = drc_report_count((reports / "5_route_drc.rpt").read_text(errors="replace"))
+    figures["router DRC violations (report)"] = drc_count
+    if drc_count:
+        failures.append(f"5_route_drc.rpt lists {drc_count} violations")
+
+    # own timing and routing check on the final database
+    check_sdc = results.parent / f"{results.name}_check.sdc"
+    env = dict(os.environ)
+    env.update(
+        RESULTS_DIR=str(results),
+        WC_LIBS=flow["WC_LIB_FILES"],
+        BC_LIBS=flow["BC_LIB_FILES"],
+        CHECK_SDC=str(check_sdc),
+    )
+    run = subprocess.run(
+        ["openroad", "-no_init", "-exit", str(HERE / "pnr_check.tcl")],
+        env=env,
+        capture_output=True,
+        text=True,
+    )
+    log = results.parent / f"{results.name}_check.log"
+    log.write_text(run.stdout + run.stderr)
+    if run.returncode != 0:
+        failures.append(f"openroad check exited with {run.returncode}, see {log}")
+    checks = {}
+    for key, value in re.findall(r"^CHECK (\w+(?: WC| BC)?) (.+)$", run.stdout, re.MULTILINE):
+        checks[key] = value.strip()
+    for key in CHECK_KEYS:
+        if key not in checks:
+            failures.append(f"openroad check printed no '{key}'")
+
+    def number(key):
+        try:
+            return float(checks[key])
+        except (KeyError, ValueError):
+            return None
+
+    if number("unrouted_nets") is not None and number("unrouted_nets") != 0:
+        failures.append(f"{checks['unrouted_nets']} nets are not routed")
+    for corner in ("WC", "BC"):
+        for kind in ("setup", "hold"):
+            slack = number(f"{kind}_ws {corner}")
+            if slack is None:
+                if f"{kind}_ws {corner}" in checks:
+                    failures.append(f"{kind} slack at {corner} unparsed: {checks[f'{kind}_ws {corner}']}")
+                continue
+            figures[f"worst {kind} slack {corner} (ps)"] = slack
+            figures[f"total negative {kind} slack {corner} (ps)"] = checks.get(f"{kind}_tns {corner}")
+            if slack < 0:
+                failures.append(f"negative {kind} slack at {corner}: {slack} ps")
+    for key in ("signal_nets", "unrouted_nets", "cells", "macros", "die_um"):
+        if key in checks:
+            figures[key] = checks[key]
+
+    # separate minimum and maximum delays on every port
+    if check_sdc.exists():
+        delays = port_delays(check_sdc.read_text())
+        ports = port_names(run.stdout)
+        if not ports:
+            failures.append("openroad check listed no ports")
+        unbounded = []
+        for name, direction in sorted(ports.items()):
+            if name == args.clock_port:
+                continue
+            command = "set_input_delay" if direction == "INPUT" else "set_output_delay"
+            for bound in ("min", "max"):
+                if not covered(name, delays.get((command, bound), [])):
+                    unbounded.append(f"{name} {bound}")
+        figures["ports with min and max delay"] = (
+            f"{len(ports) - 1 - len({u.split()[0] for u in unbounded})} of {len(ports) - 1}"
+        )
+        if unbounded:
+            failures.append(f"ports without a separate delay: {', '.join(unbounded[:8])}")
+    else:
+        failures.append("openroad check wrote no SDC")
+
+    for name, value in figures.items():
+        print(f"{name}: {value}")
+    for failure in failures:
+        print(f"FAIL {failure}")
+    print("PNR PASSED" if not failures else "PNR FAILED")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -45,7 +45,8 @@ and tensors move through the block's own 128-bit AXI4 manager.
 | `dv/model/` | transaction-level reference model, case generator, accuracy check |
 | `dv/tb/` | class-based top-level testbench |
 | `dv/unit/` | unit testbenches (csr, dma, act_buf, datapath, acc_buf, post, seq) |
-| `dv/tests/cases/` | the project's test cases |
+| `dv/tests/cases/` | the project's test cases, with the four-lane cases in `reduced/` |
+| `dv/gate/` | gate-level testbench, netlist script and behavioural models of the RAM macros |
 | `dv/mutants/` | mutant table and runner |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | Yosys elaboration script, OpenROAD flow configuration and constraints |
@@ -63,13 +64,15 @@ packages into `build/venv` and then runs the same command.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the block, with and without the checkers. Waivers are in `rtl/lint/gw.vlt`, each with its reason. |
-| `make test` | unit testbenches, model self-checks, and every top-level case through `dv/run_tests.py` |
+| `make test` | unit testbenches, model self-checks, every top-level case through `dv/run_tests.py`, and the four-lane cases (`make reduced-test`) |
 | `make elab` | Yosys reads the whole block and checks for latches, loops, undriven and multiply driven nets |
 | `make perf` | the utilization and gap cases only |
 | `make accuracy` | the 40 accuracy layers on the RTL, compared against onnxruntime |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | the mutant table against each row's test |
-| `make synth`, `make pnr` | OpenROAD flow on ASAP7 (not part of CI) |
+| `make synth` | OpenROAD flow synthesis of the full-size block on ASAP7 (not part of CI) |
+| `make pnr` | OpenROAD flow from synthesis to routing of the reduced configuration, then `syn/pnr_report.py` on its reports (not part of CI) |
+| `make gate` | `gate-test` (one four-lane case on the synthesized netlist in Verilator) and `gate-reset` (the netlist with the platform's cell models in Icarus, started from X) (not part of CI) |
 
 ## Measured results
 
@@ -136,8 +139,6 @@ yet built, or a weakness found by review. Failing cases are also listed in
   and the pool merge in gw_post.
 - The DMA W queue (32 beats) and gw_post's eight parameter groups (about
   10,400 bits) are flops rather than RAMs.
-- With `GW_LANES` below 16 a depthwise weight block is not a whole number of
-  store words, so reduced layout configurations cannot run depthwise layers.
 - Two mutants are waived (`dv/mutants/waived.txt`), both reset values that no
   port can observe: the push-check done strobe and the accumulator store's
   tail flag. Three more are proved equivalent (`dv/mutants/equivalent.txt`),

@@ -14,7 +14,7 @@ UNIT_TESTS :=
 -include formal/formal.mk
 
 .PHONY: all ci lint elab test unit model-test top-test reduced-test accuracy perf coverage formal mutants synth pnr \
-	gate gate-netlist gate-test gate-reset clean
+	synth-reduced gate gate-netlist gate-test gate-reset clean
 
 all: ci
 
@@ -76,8 +76,11 @@ FAKERAM := dv/gate/fakeram7_256x256.v dv/gate/fakeram7_64x256.v
 
 gate: gate-test gate-reset
 
-$(GATE_SYN)/1_2_yosys.v:
+synth-reduced:
 	$(MAKE) -C syn synth VARIANT=reduced
+
+$(GATE_SYN)/1_2_yosys.v:
+	$(MAKE) synth-reduced
 
 $(GATE)/gw_top_gate.v: $(GATE_SYN)/1_2_yosys.v dv/gate/gate_netlist.tcl
 	mkdir -p $(GATE)

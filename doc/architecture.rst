@@ -101,7 +101,10 @@ Weight blocks
 
 A weight block occupies 36 words (3×3 and 1×1) or 9 words (depthwise) of the
 weight ring, in blob order. Code i of a block is bits ``16*(i mod 16)`` up of
-word ``i / 16``.
+word ``i / 16``. With fewer lanes a block takes ``LANES * 9 / 4`` words, and a
+depthwise block ``ceil(LANES * 9 / 16)`` words. Below 16 lanes a depthwise
+block ends inside its last word, and the rest of that word is undefined, so
+gw_wgt neither checks nor copies it.
 
 Parameter groups
 ~~~~~~~~~~~~~~~~

@@ -71,8 +71,51 @@ packages into `build/venv` and then runs the same command.
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | the mutant table against each row's test |
 | `make synth` | OpenROAD flow synthesis of the full-size block on ASAP7 (not part of CI) |
+| `make synth-reduced` | OpenROAD flow synthesis of the reduced configuration (not part of CI) |
 | `make pnr` | OpenROAD flow from synthesis to routing of the reduced configuration, then `syn/pnr_report.py` on its reports (not part of CI) |
 | `make gate` | `gate-test` (one four-lane case on the synthesized netlist in Verilator) and `gate-reset` (the netlist with the platform's cell models in Icarus, started from X) (not part of CI) |
+
+## Reduced configuration for layout
+
+`make pnr` runs the stock OpenROAD flow on ASAP7 with the `reduced` variant
+block at the end of `syn/config.mk` and the same constraints file as the
+full-size run. The variant builds the block with these defines:
+
+| Define | Full size | Reduced |
+|---|---|---|
+| `GW_LANES` | 16 | 4 |
+| `GW_ACT_WORDS` | 4,096 | 2,048 |
+| `GW_WGT_WORDS` | 1,024 | 256 |
+| `GW_OBUF_WORDS` | 1,024 | 256 |
+| `GW_ACC_PIXELS` | 1,024 | 1,024 |
+
+Four lanes is the smallest lane count the array supports, because a 3×3 beat
+carries four input channels and a 1×1 beat 36 channels in four lane groups.
+The stores are cut so that every activation bank, the weight ring and every
+output buffer bank is one RAM macro. What changes for software is given in
+the interface specification, section "Reduced configuration". Every mode runs
+at this size, depthwise included, and the four-lane cases in
+`dv/tests/cases/reduced/` run on it in `make test`.
+
+The reduced block is still far larger than the 40,000 cells up to which the
+flow takes a block whole. `make synth-reduced` gives 844,145 cells and
+139,050 µm² including 15 RAM macros, split by unit as follows.
+
+| Unit | Cells |
+|---|---|
+| gw_act_buf | 451,021 (36 line readers of 11,468 cells) |
+| gw_pe_array | 105,287 |
+| gw_dma | 90,949 |
+| gw_seq | 71,585 |
+| gw_post | 46,695 |
+| gw_csr | 34,004 |
+| gw_wgt | 24,125 |
+| gw_mult_bank | 12,546 |
+| gw_acc_buf | 7,068 |
+
+The line readers do not shrink with the lane count, because a 1×1 beat needs
+36 of them at any size. The layout of this netlist has not been run (see the
+known issues).
 
 ## Measured results
 
@@ -103,9 +146,15 @@ tasks reach 10 to 12 steps, the completion-order tasks 20 and 26 steps, and
 the 4 KiB rule for read bursts is proved unbounded. The same properties run as
 concurrent assertions in Verilator simulations of the formal harnesses.
 
-Not run yet: `make synth` and `make pnr` (OpenROAD flow on ASAP7), the timing
-of the full-size design at 480 MHz, and the gate-level check of the netlist in
-Icarus.
+Gate level, on the netlist of `make synth-reduced`:
+
+| Check | Result | Target that measured it |
+|---|---|---|
+| Reset from X in Icarus with the platform's cell models and behavioural RAM models, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | passed | `make gate-reset` |
+| One four-lane case (`reduced_conv3x3_c4`) on the flattened netlist in Verilator | GATE_TEST_RESULT | `make gate-test` |
+
+Not run yet: `make synth` and `make pnr` (OpenROAD flow on ASAP7), and the
+timing of the full-size design at 480 MHz.
 
 ## Known issues
 
@@ -113,6 +162,17 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built, or a weakness found by review. Failing cases are also listed in
 `dv/known_failures.txt`, so they run in every `make test` without failing it.
 
+- `make pnr` has not been run past synthesis. The reduced configuration, at
+  the smallest lane count the array supports, synthesizes to 844,145 cells
+  (`make synth-reduced`, 52 minutes on the shared machine), 21 times the size
+  up to which the stock flow takes a block whole, and placement and routing
+  were not started on it. The layout criteria (every net routed, no router
+  DRC violation, no negative setup or hold slack at WC and BC at 2,083 ps)
+  therefore have no figure, and `syn/pnr_report.py` has not yet read real
+  reports. The 36 line readers of gw_act_buf are 451,021 cells and do not
+  depend on the lane count. A layout needs either unit-by-unit runs, each unit
+  behind a wrapper with flat ports and from the same config and constraints,
+  or a much smaller line reader.
 - Depthwise 3×3 56×56 with 64 channels keeps the array 66.7% busy against the
   80% target (`perf_dw_56x56`). Output writes limit it: a write request is one
   channel of one output slot, 448 to 784 bytes, and eight outstanding write
@@ -133,8 +193,7 @@ yet built, or a weakness found by review. Failing cases are also listed in
   completion or a two-row read request, which the Verilator runs cover.
 - No test yet pushes a descriptor as early as the block allows after an error
   is cleared with the maximum reads and writes outstanding.
-- `make synth`, `make pnr`, timing at 480 MHz and the gate-level check have not
-  been run. The likely critical paths are the act store's bank arbitration over
+- `make synth`, `make pnr` and timing at 480 MHz have not been run. The likely critical paths are the act store's bank arbitration over
   48 readers, the 48-way beat-issue decision, the DMA write packer's rotate
   and the pool merge in gw_post.
 - The DMA W queue (32 beats) and gw_post's eight parameter groups (about

@@ -94,7 +94,8 @@ $(GATE)/gw_top_gate.v: $(GATE_SYN)/1_2_yosys.v dv/gate/gate_netlist.tcl
 
 gate-netlist: $(GATE)/gw_top_gate.v
 
-# the class-based testbench on the flattened netlist, one four-lane case
+# the class-based testbench on the netlist, one four-lane case; the define only gives the
+# build its own folder
 gate-test: $(GATE)/gw_top_gate.v
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --cases dv/tests/cases/reduced --define GW_GATE_NETLIST \
 	  --design $(GATE)/gw_top_gate.v $(addprefix --design ,$(FAKERAM)) reduced_conv3x3_c4

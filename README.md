@@ -54,7 +54,9 @@ and tensors move through the block's own 128-bit AXI4 manager.
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Python 3.11 with
-NumPy, onnx and onnxruntime (`dv/requirements.txt`). The test command is
+NumPy, onnx and onnxruntime (`dv/requirements.txt`). The flow targets also
+need OpenROAD-flow-scripts at `$FLOW_HOME` and Icarus Verilog 13. The test
+command is
 
     make ci
 
@@ -151,7 +153,7 @@ Gate level, on the netlist of `make synth-reduced`:
 | Check | Result | Target that measured it |
 |---|---|---|
 | Reset from X in Icarus with the platform's cell models and behavioural RAM models, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | passed | `make gate-reset` |
-| One four-lane case (`reduced_conv3x3_c4`) on the flattened netlist in Verilator | GATE_TEST_RESULT | `make gate-test` |
+| One four-lane case (`reduced_conv3x3_c4`) on the netlist in Verilator | not completed, see the known issues | `make gate-test` |
 
 Not run yet: `make synth` and `make pnr` (OpenROAD flow on ASAP7), and the
 timing of the full-size design at 480 MHz.
@@ -173,6 +175,12 @@ yet built, or a weakness found by review. Failing cases are also listed in
   depend on the lane count. A layout needs either unit-by-unit runs, each unit
   behind a wrapper with flat ports and from the same config and constraints,
   or a much smaller line reader.
+- The gate-level top-level test (`make gate-test`) has not completed. Yosys
+  maps the 844,145-cell netlist onto its own gates from the cell libraries in
+  about seven minutes (8.4 GB peak), and Verilator translates it in about 25
+  minutes with 11.2 GB, but compiling the generated C++ exhausted the shared
+  machine's memory and was stopped. The Icarus reset check on the same
+  netlist passes.
 - Depthwise 3×3 56×56 with 64 channels keeps the array 66.7% busy against the
   80% target (`perf_dw_56x56`). Output writes limit it: a write request is one
   channel of one output slot, 448 to 784 bytes, and eight outstanding write

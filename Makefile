@@ -13,8 +13,8 @@ UNIT_TESTS :=
 -include dv/unit/*/unit.mk
 -include formal/formal.mk
 
-.PHONY: all ci lint elab test unit model-test top-test reduced-test accuracy perf coverage formal mutants synth pnr \
-	synth-reduced gate gate-netlist gate-test gate-reset clean
+.PHONY: all ci lint elab test unit model-test top-test reduced-test soak accuracy perf coverage formal mutants \
+	synth pnr synth-reduced gate gate-netlist gate-test gate-reset clean
 
 all: ci
 
@@ -48,6 +48,11 @@ REDUCED_ARGS := --cases dv/tests/cases/reduced $(addprefix --define ,$(REDUCED_D
 
 reduced-test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(REDUCED_ARGS) 'reduced_*'
+
+# random runs on more seeds, outside CI
+SOAK_SEEDS ?= 200
+soak:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --soak $(SOAK_SEEDS) 'rand_*'
 
 accuracy:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --accuracy 'accuracy/*'

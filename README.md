@@ -29,6 +29,9 @@ and tensors move through the block's own 128-bit AXI4 manager.
 - Per-channel bias, four-term power-of-two scale, right shift, round half away
   from zero, output zero point, clamp, saturation count, 2×2 max pooling.
 - Any byte alignment of bases and pitches, planar or row-interleaved tensors.
+- A layer whose input is an earlier layer's output, a 16-channel-aligned
+  slice of it, or a concatenation of several such outputs reads each input
+  row as soon as its writes are acknowledged.
 - Eight-entry descriptor queue with push-time checks, in-order completion
   records with cycle counts, done and error interrupts, error log and abort.
 - AXI4: 16 reads and 8 writes outstanding, bursts up to 32 and 64 beats,
@@ -133,7 +136,7 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Gap, chained 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_chain_56x56`) |
 | Gap, two depthwise 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_dw_back_to_back`) |
 | Gap, two 1×1 14×14 layers of eight groups | ≤ 64 cycles | 0 | `make perf` (`perf_param_gap_1x1`) |
-| Gap, reader of a tensor written by two layers | ≤ 64 cycles | 3,637 | `make perf` (`perf_concat_gap`) |
+| Gap, reader of a tensor written by two layers | ≤ 64 cycles | 0 | `make perf` (`perf_concat_gap`) |
 | Accuracy, 40 layers against onnxruntime float Conv, within 1 LSB | ≥ 99.5% | 100% (71,960 outputs) | `make accuracy` |
 | RTL line coverage, top-level cases | ≥ 90% | 98.6% (2,926 of 2,969) | `make coverage` |
 | RTL branch coverage, top-level cases | ≥ 90% | 97.2% (1,127 of 1,159) | `make coverage` |
@@ -155,8 +158,8 @@ Gate level, on the netlist of `make synth-reduced`:
 | Reset from X in Icarus with the platform's cell models and behavioural RAM models, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | passed | `make gate-reset` |
 | One four-lane case (`reduced_conv3x3_c4`) on the netlist in Verilator | not completed, see the known issues | `make gate-test` |
 
-Not run yet: `make synth` and `make pnr` (OpenROAD flow on ASAP7), and the
-timing of the full-size design at 480 MHz.
+Not run yet: `make synth` (OpenROAD flow on ASAP7), the timing of the
+full-size design at 480 MHz, and placement and routing in `make pnr`.
 
 ## Known issues
 
@@ -188,9 +191,9 @@ yet built, or a weakness found by review. Failing cases are also listed in
   output slots and AW issue ahead of the W data were tried and moved it by
   about one point. Longer requests, or tapered read runs and slots at the end
   of the layer, are the next steps.
-- A layer that reads a tensor assembled by several earlier layers waits until
-  the last of them completes, because the row watermarks apply only to an
-  exact chain (`perf_concat_gap`, 3,637 cycles against 64).
+- Layers that write channel slices of one row-interleaved tensor have
+  overlapping byte ranges, so the second writes only after the first
+  completes. The reader of such a tensor still starts on the row watermarks.
 - Cover points: 115 of 120 covergroup bins are hit. Widths 64 to 511, C = 1
   and 64-beat write bursts are not reached by the current cases, and two
   crosses of 1×1 with padding can never be hit because such pushes are
@@ -201,9 +204,10 @@ yet built, or a weakness found by review. Failing cases are also listed in
   completion or a two-row read request, which the Verilator runs cover.
 - No test yet pushes a descriptor as early as the block allows after an error
   is cleared with the maximum reads and writes outstanding.
-- `make synth`, `make pnr` and timing at 480 MHz have not been run. The likely critical paths are the act store's bank arbitration over
-  48 readers, the 48-way beat-issue decision, the DMA write packer's rotate
-  and the pool merge in gw_post.
+- `make synth` and the timing of the full-size design at 480 MHz have not
+  been run. The likely critical paths are the act store's bank arbitration
+  over 48 readers, the 48-way beat-issue decision, the DMA write packer's
+  rotate and the pool merge in gw_post.
 - The DMA W queue (32 beats) and gw_post's eight parameter groups (about
   10,400 bits) are flops rather than RAMs.
 - Two mutants are waived (`dv/mutants/waived.txt`), both reset values that no

@@ -99,8 +99,9 @@ carries four input channels and a 1×1 beat 36 channels in four lane groups.
 The stores are cut so that every activation bank, the weight ring and every
 output buffer bank is one RAM macro. What changes for software is given in
 the interface specification, section "Reduced configuration". Every mode runs
-at this size, depthwise included, and the four-lane cases in
-`dv/tests/cases/reduced/` run on it in `make test`.
+at this size, depthwise included, and the 19 four-lane cases in
+`dv/tests/cases/reduced/` pass on it (`make reduced-test`, part of
+`make test`).
 
 The reduced block is still far larger than the 40,000 cells up to which the
 flow takes a block whole. `make synth-reduced` gives 844,145 cells and

@@ -48,7 +48,8 @@ and tensors move through the block's own 128-bit AXI4 manager.
 | `dv/model/` | transaction-level reference model, case generator, accuracy check |
 | `dv/tb/` | class-based top-level testbench |
 | `dv/unit/` | unit testbenches (csr, dma, act_buf, datapath, acc_buf, post, seq) |
-| `dv/tests/cases/` | the project's test cases |
+| `dv/tests/cases/` | the project's test cases, with the four-lane cases in `reduced/` |
+| `dv/gate/` | gate-level testbench, netlist script and behavioural models of the RAM macros |
 | `dv/mutants/` | mutant table and runner |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | Yosys elaboration script, OpenROAD flow configuration and constraints |
@@ -57,7 +58,8 @@ and tensors move through the block's own 128-bit AXI4 manager.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 Yices and ABC, eqy, and Python 3.11 with NumPy, onnx, onnxruntime and pytest
-(`dv/requirements.txt`). The test command is
+(`dv/requirements.txt`). The flow targets also need OpenROAD-flow-scripts at
+`$FLOW_HOME` and Icarus Verilog 13. The test command is
 
     make ci
 
@@ -72,14 +74,60 @@ from the home folder.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the block, with and without the checkers. Waivers are in `rtl/lint/gw.vlt`, each with its reason. |
-| `make test` | unit testbenches, model self-checks, and every top-level case through `dv/run_tests.py` |
+| `make test` | unit testbenches, model self-checks, every top-level case through `dv/run_tests.py`, and the four-lane cases (`make reduced-test`) |
 | `make elab` | Yosys reads the whole block and checks for latches, loops, undriven and multiply driven nets |
 | `make coverage` | every top-level case and the accuracy layers in a coverage build, with line and branch coverage of `rtl/` against 90% |
 | `make perf` | the utilization and gap cases only |
 | `make accuracy` | the 40 accuracy layers on the RTL, compared against onnxruntime |
 | `make formal` | SymbiYosys proofs, the cover tasks that check their depths, and Verilator runs of the same properties |
 | `make mutants` | the mutant table against each row's test, several rows at a time |
-| `make synth`, `make pnr` | OpenROAD flow on ASAP7 (not part of CI) |
+| `make synth` | OpenROAD flow synthesis of the full-size block on ASAP7 (not part of CI) |
+| `make synth-reduced` | OpenROAD flow synthesis of the reduced configuration (not part of CI) |
+| `make pnr` | OpenROAD flow from synthesis to routing of the reduced configuration, then `syn/pnr_report.py` on its reports (not part of CI) |
+| `make gate` | `gate-test` (one four-lane case on the synthesized netlist in Verilator) and `gate-reset` (the netlist with the platform's cell models in Icarus, started from X) (not part of CI) |
+
+## Reduced configuration for layout
+
+`make pnr` runs the stock OpenROAD flow on ASAP7 with the `reduced` variant
+block at the end of `syn/config.mk` and the same constraints file as the
+full-size run. The variant builds the block with these defines:
+
+| Define | Full size | Reduced |
+|---|---|---|
+| `GW_LANES` | 16 | 4 |
+| `GW_ACT_WORDS` | 4,096 | 2,048 |
+| `GW_WGT_WORDS` | 1,024 | 256 |
+| `GW_OBUF_WORDS` | 1,024 | 256 |
+| `GW_ACC_PIXELS` | 1,024 | 1,024 |
+
+Four lanes is the smallest lane count the array supports, because a 3×3 beat
+carries four input channels and a 1×1 beat 36 channels in four lane groups.
+The stores are cut so that every activation bank, the weight ring and every
+output buffer bank is one RAM macro. What changes for software is given in
+the interface specification, section "Reduced configuration". Every mode runs
+at this size, depthwise included, and the 19 four-lane cases in
+`dv/tests/cases/reduced/` pass on it (`make reduced-test`, part of
+`make test`).
+
+The reduced block is still far larger than the 40,000 cells up to which the
+flow takes a block whole. `make synth-reduced` gives 844,145 cells and
+139,050 µm² including 15 RAM macros, split by unit as follows.
+
+| Unit | Cells |
+|---|---|
+| gw_act_buf | 451,021 (36 line readers of 11,468 cells) |
+| gw_pe_array | 105,287 |
+| gw_dma | 90,949 |
+| gw_seq | 71,585 |
+| gw_post | 46,695 |
+| gw_csr | 34,004 |
+| gw_wgt | 24,125 |
+| gw_mult_bank | 12,546 |
+| gw_acc_buf | 7,068 |
+
+The line readers do not shrink with the lane count, because a 1×1 beat needs
+36 of them at any size. The layout of this netlist has not been run (see the
+known issues).
 
 ## Measured results
 
@@ -117,9 +165,15 @@ unbounded. The same properties run as concurrent assertions in Verilator
 simulations of the formal harnesses. The test plan lists the request sizes
 that the proofs allow.
 
-Not run yet: `make synth` and `make pnr` (OpenROAD flow on ASAP7), the timing
-of the full-size design at 480 MHz, and the gate-level check of the netlist in
-Icarus.
+Gate level, on the netlist of `make synth-reduced`:
+
+| Check | Result | Target that measured it |
+|---|---|---|
+| Reset from X in Icarus with the platform's cell models and behavioural RAM models, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | passed | `make gate-reset` |
+| One four-lane case (`reduced_conv3x3_c4`) on the netlist in Verilator | not completed, see the known issues | `make gate-test` |
+
+Not run yet: `make synth` (OpenROAD flow on ASAP7), the timing of the
+full-size design at 480 MHz, and placement and routing in `make pnr`.
 
 ## Known issues
 
@@ -127,6 +181,23 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built, or a weakness found by review. Failing cases are also listed in
 `dv/known_failures.txt`, so they run in every `make test` without failing it.
 
+- `make pnr` has not been run past synthesis. The reduced configuration, at
+  the smallest lane count the array supports, synthesizes to 844,145 cells
+  (`make synth-reduced`, 52 minutes on the shared machine), 21 times the size
+  up to which the stock flow takes a block whole, and placement and routing
+  were not started on it. The layout criteria (every net routed, no router
+  DRC violation, no negative setup or hold slack at WC and BC at 2,083 ps)
+  therefore have no figure, and `syn/pnr_report.py` has not yet read real
+  reports. The 36 line readers of gw_act_buf are 451,021 cells and do not
+  depend on the lane count. A layout needs either unit-by-unit runs, each unit
+  behind a wrapper with flat ports and from the same config and constraints,
+  or a much smaller line reader.
+- The gate-level top-level test (`make gate-test`) has not completed. Yosys
+  maps the 844,145-cell netlist onto its own gates from the cell libraries in
+  about seven minutes (8.4 GB peak), and Verilator translates it in about 25
+  minutes with 11.2 GB, but compiling the generated C++ exhausted the shared
+  machine's memory and was stopped. The Icarus reset check on the same
+  netlist passes.
 - Depthwise 3×3 56×56 with 64 channels keeps the array 66.7% busy against the
   80% target (`perf_dw_56x56`). Output writes limit it: a write request is one
   channel of one output slot, 448 to 784 bytes, and eight outstanding write
@@ -151,14 +222,12 @@ yet built, or a weakness found by review. Failing cases are also listed in
   undecided in runs of 5 to 15 minutes.
 - No test yet pushes a descriptor as early as the block allows after an error
   is cleared with the maximum reads and writes outstanding.
-- `make synth`, `make pnr`, timing at 480 MHz and the gate-level check have not
-  been run. The likely critical paths are the act store's bank arbitration over
-  48 readers, the 48-way beat-issue decision, the DMA write packer's rotate
-  and the pool merge in gw_post.
+- `make synth` and the timing of the full-size design at 480 MHz have not
+  been run. The likely critical paths are the act store's bank arbitration
+  over 48 readers, the 48-way beat-issue decision, the DMA write packer's
+  rotate and the pool merge in gw_post.
 - The DMA W queue (32 beats) and gw_post's eight parameter groups (about
   10,400 bits) are flops rather than RAMs.
-- With `GW_LANES` below 16 a depthwise weight block is not a whole number of
-  store words, so reduced layout configurations cannot run depthwise layers.
 - Two mutants are waived (`dv/mutants/waived.txt`), both reset values that no
   port can observe: the push-check done strobe and the accumulator store's
   tail flag. Three more are proved equivalent (`dv/mutants/equivalent.txt`),

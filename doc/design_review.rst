@@ -55,7 +55,7 @@ targets.
      - Pushes are refused while draining, and records are written only when
        nothing is outstanding. A reset of the block alone is preceded by an
        abort.
-     - ``err_slverr_read`` (error with reads outstanding, the later layer cancelled), ``dir_abort_write`` (abort during a write burst), ``dir_reset_mid`` (reset in traffic, then an access in the first cycle after reset). A push issued as early as the block allows after the clear is not yet a separate test.
+     - ``err_slverr_read`` (error with reads outstanding, the later layer cancelled), ``dir_abort_write`` (abort during a write burst), ``dir_reset_mid`` (reset in traffic, then an access in the first cycle after reset). ``dir_push_after_error`` (16 reads and 8 writes outstanding when the error hits, the error cleared and a descriptor pushed as soon as the status shows it). Pass.
    * - 5
      - On one-port macros with pixels interleaved over macros, a 10×5 output
        put pixel 48's write and pixel 0's read in one macro in the same cycle

@@ -208,11 +208,6 @@ yet built, or a weakness found by review. Failing cases are also listed in
 - Layers that write channel slices of one row-interleaved tensor have
   overlapping byte ranges, so the second writes only after the first
   completes. The reader of such a tensor still starts on the row watermarks.
-- Cover points: 115 of 120 covergroup bins are hit. Widths 64 to 511, C = 1
-  and 64-beat write bursts are not reached by the current cases, and two
-  crosses of 1×1 with padding can never be hit because such pushes are
-  refused. Verilator ignores `binsof`, so the unreachable bins cannot be
-  excluded in the covergroup.
 - The formal proofs are bounded (11 and 12 steps for the DMA, 20 and 26 for
   completion order) except the 4 KiB rule. They reach one whole request of
   each kind and two queued layers, but not a full set of outstanding bursts or
@@ -220,8 +215,6 @@ yet built, or a weakness found by review. Failing cases are also listed in
   allow requests of at most two rows of 32 bytes. k-induction and PDR on the
   completion-order harness, with queue-content invariants added, stayed
   undecided in runs of 5 to 15 minutes.
-- No test yet pushes a descriptor as early as the block allows after an error
-  is cleared with the maximum reads and writes outstanding.
 - `make synth` and the timing of the full-size design at 480 MHz have not
   been run. The likely critical paths are the act store's bank arbitration
   over 48 readers, the 48-way beat-issue decision, the DMA write packer's

@@ -65,6 +65,8 @@ module tb_top;
 
   gw_tb_env env;
 
+  gw_tb_perf_monitor u_perf_monitor (.clk(clk));
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;

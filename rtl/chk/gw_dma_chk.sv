@@ -42,6 +42,8 @@ module gw_dma_chk
     input logic wr_req_valid,
     input logic [ROW_BYTES_W-1:0] wr_req_row_bytes,
     input logic [ROWS_W-1:0] wr_req_rows,
+    input logic wr_req_across,
+    input logic [OBUF_AW-OBUF_LAW-1:0] wr_req_bank,
 
     input logic obuf_req_valid,
     input logic obuf_req_ready,
@@ -154,6 +156,10 @@ module gw_dma_chk
   assert property (rd_req_valid |-> rd_req_row_bytes != '0 && rd_req_rows != '0);
   assert property (wr_req_valid |-> wr_req_row_bytes != '0 && wr_req_rows != '0);
 
+  // a request across banks stays within the last bank
+  assert property (wr_req_valid && wr_req_across
+                   |-> 32'(wr_req_bank) + 32'(wr_req_rows) <= OBUF_BANKS);
+
   // every request keeps a beat to finish on, and every write range holds a beat
   assert property (!rd_burst_stuck);
   assert property (!wr_range_empty);
@@ -217,6 +223,8 @@ bind gw_dma gw_dma_chk u_gw_dma_chk (
     .wr_req_valid(wr_req.valid),
     .wr_req_row_bytes(wr_req.req.row_bytes),
     .wr_req_rows(wr_req.req.rows),
+    .wr_req_across(wr_req.across),
+    .wr_req_bank(wr_req.req.src[OBUF_AW-1:OBUF_LAW]),
     .obuf_req_valid(obuf.req_valid),
     .obuf_req_ready(obuf.req_ready),
     .obuf_req_addr(obuf.req_addr),

@@ -90,6 +90,7 @@ package gw_dma_pkg;
   typedef struct packed {
     wr_req_t req;
     logic merged;
+    logic across;
     logic skip;
   } wr_job_t;
 

@@ -57,6 +57,7 @@ module gw_dma_wr
     job_in = '0;
     job_in.req = wr_req.req;
     job_in.merged = (wr_req.req.pitch == ADDR_W'(wr_req.req.row_bytes));
+    job_in.across = wr_req.across;
     job_in.skip = squash[wr_req.req.layer];
   end
 

@@ -28,8 +28,10 @@ module gw_dma_wr_src
 
   logic active;
   logic skip;
+  logic across;
   logic [OBUF_AW-OBUF_LAW-1:0] bank;
   logic [OBUF_LAW-1:0] local_addr;
+  logic [OBUF_LAW-1:0] row_addr;
   logic [LW_W-1:0] row_words;
   logic [LW_W-1:0] words_left;
   logic [ROWS_W-1:0] rows_left;
@@ -74,8 +76,10 @@ module gw_dma_wr_src
     if (!rst_n) begin
       active <= 1'b0;
       skip <= 1'b0;
+      across <= 1'b0;
       bank <= '0;
       local_addr <= '0;
+      row_addr <= '0;
       row_words <= '0;
       words_left <= '0;
       rows_left <= '0;
@@ -84,8 +88,10 @@ module gw_dma_wr_src
       if (job_valid) begin
         active <= 1'b1;
         skip <= job.skip;
+        across <= job.across;
         bank <= job.req.src[OBUF_AW-1:OBUF_LAW];
         local_addr <= job.req.src[OBUF_LAW-1:0];
+        row_addr <= job.req.src[OBUF_LAW-1:0];
         row_words <= words_of(job.req.row_bytes);
         words_left <= words_of(job.req.row_bytes);
         rows_left <= job.req.rows - 1'b1;
@@ -99,6 +105,10 @@ module gw_dma_wr_src
       if (last_word) begin
         words_left <= row_words;
         rows_left  <= rows_left - 1'b1;
+        if (across) begin
+          bank <= bank + 1'b1;
+          local_addr <= row_addr;
+        end
         if (last_row) begin
           active <= 1'b0;
         end

@@ -362,12 +362,14 @@
     endfunction
 
     function logic [7:0] row_byte(logic [OBUF_AW-1:0] src, int unsigned row_bytes, int row,
-                                  int unsigned k);
+                                  int unsigned k, bit across = 0);
       int unsigned words_per_row;
       logic [OBUF_LAW-1:0] local_addr;
+      logic [OBUF_AW-OBUF_LAW-1:0] bank;
       words_per_row = (row_bytes + WORD_BYTES - 1) / WORD_BYTES;
-      local_addr = OBUF_LAW'(src[OBUF_LAW-1:0] + row * words_per_row + k / WORD_BYTES);
-      return words[{src[OBUF_AW-1:OBUF_LAW], local_addr}][8*(k%WORD_BYTES)+:8];
+      local_addr = OBUF_LAW'(src[OBUF_LAW-1:0] + (across ? 0 : row * words_per_row) + k / WORD_BYTES);
+      bank = src[OBUF_AW-1:OBUF_LAW] + (across ? row : 0);
+      return words[{bank, local_addr}][8*(k%WORD_BYTES)+:8];
     endfunction
 
     function void step();
@@ -495,6 +497,7 @@
     function void step();
       if (rd.valid && rd.ready) begin
         void'(queue.pop_front());
+        void'(across.pop_front());
         sent++;
       end
       if (queue.size() != 0 && (rd.valid && !rd.ready || !chance(gap_percent))) begin
@@ -509,6 +512,7 @@
   class wr_driver;
     virtual gw_wr_req_if wr;
     wr_req_t queue[$];
+    bit across[$];
     bit expect_err[$];
     int unsigned gap_percent = 20;
     int unsigned sent;
@@ -521,17 +525,20 @@
 
     function void reset();
       queue.delete();
+      across.delete();
       expect_err.delete();
       sent = 0;
       src_done_count = 0;
       done_count = 0;
       wr.valid <= 1'b0;
       wr.req <= '0;
+      wr.across <= 1'b0;
     endfunction
 
     function void step();
       if (wr.valid && wr.ready) begin
         void'(queue.pop_front());
+        void'(across.pop_front());
         sent++;
       end
       if (wr.src_done) begin
@@ -551,6 +558,7 @@
       if (queue.size() != 0 && (wr.valid && !wr.ready || !chance(gap_percent))) begin
         wr.valid <= 1'b1;
         wr.req <= queue[0];
+        wr.across <= across[0];
       end else begin
         wr.valid <= 1'b0;
       end

@@ -224,7 +224,7 @@ module tb_dma;
   endfunction
 
   // queue a write and the bytes it must leave in memory
-  function automatic void add_write(wr_req_t r);
+  function automatic void add_write(wr_req_t r, bit across = 0);
     bit merged;
     bit err;
     merged = (r.pitch == ADDR_W'(r.row_bytes));
@@ -236,7 +236,7 @@ module tb_dma;
         if (exp_bytes.exists(row_addr + k)) begin
           $fatal(1, "overlapping write requests in test");
         end
-        exp_bytes[row_addr+k] = buffer.row_byte(r.src, r.row_bytes, i, k);
+        exp_bytes[row_addr+k] = buffer.row_byte(r.src, r.row_bytes, i, k, across);
         exp_layer[row_addr+k] = r.layer;
       end
       if (mem.resp_of(
@@ -254,6 +254,7 @@ module tb_dma;
     end
     wr_reqs.push_back(r);
     wr_drv.queue.push_back(r);
+    wr_drv.across.push_back(across);
     wr_drv.expect_err.push_back(err);
   endfunction
 

@@ -27,7 +27,7 @@ module gw_post_chk
 
     input logic pslot_loaded,
     input logic pslot_released,
-    input logic slot_done,
+    input logic row_done,
     input logic sat_valid,
     input logic [OUT_CH_W-1:0] sat_count
 );
@@ -169,8 +169,8 @@ module gw_post_chk
   end
 
   assert property (disable iff (1'b0) !rst_n && reset_held |-> !sat_valid && !pslot_released
-                   && !slot_done && !pslot_loaded && !rsp_valid);
-  assert property (disable iff (!rst_n) flushed[0] |-> !sat_valid && !pslot_released && !slot_done);
+                   && !row_done && !pslot_loaded && !rsp_valid);
+  assert property (disable iff (!rst_n) flushed[0] |-> !sat_valid && !pslot_released && !row_done);
 
 endmodule
 
@@ -194,7 +194,7 @@ bind gw_post gw_post_chk u_gw_post_chk (
     .post_write(u_obuf.wr_valid),
     .pslot_loaded(ctl.pslot_loaded),
     .pslot_released(ctl.pslot_released),
-    .slot_done(ctl.slot_done),
+    .row_done(ctl.row_done),
     .sat_valid(ctl.sat_valid),
     .sat_count(ctl.sat_count)
 );

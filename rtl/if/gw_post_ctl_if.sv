@@ -9,8 +9,8 @@ interface gw_post_ctl_if;
   // one pulse per beat tagged pslot_end, after its outputs are in the buffer
   logic pslot_released;
 
-  // one pulse per beat tagged slot_end, after its outputs are in the buffer
-  logic slot_done;
+  // one pulse per finished output row, after its last word is in the buffer
+  logic row_done;
 
   // saturated outputs of one beat
   logic sat_valid;
@@ -24,7 +24,7 @@ interface gw_post_ctl_if;
       input pslot_bad,
       input pslot_layer,
       input pslot_released,
-      input slot_done,
+      input row_done,
       input sat_valid,
       input sat_layer,
       input sat_count,
@@ -36,7 +36,7 @@ interface gw_post_ctl_if;
       output pslot_bad,
       output pslot_layer,
       output pslot_released,
-      output slot_done,
+      output row_done,
       output sat_valid,
       output sat_layer,
       output sat_count,

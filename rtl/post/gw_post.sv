@@ -112,7 +112,7 @@ module gw_post
       .y             (y),
       .obuf          (obuf),
       .pslot_released(ctl.pslot_released),
-      .slot_done     (ctl.slot_done)
+      .row_done      (ctl.row_done)
   );
 
 endmodule

@@ -17,7 +17,7 @@ module gw_post_obuf
     gw_obuf_rd_if.post obuf,
 
     output logic pslot_released,
-    output logic slot_done
+    output logic row_done
 );
 
   localparam int BANK_W = OBUF_AW - OBUF_LAW;
@@ -34,7 +34,7 @@ module gw_post_obuf
   logic col_merge;
   logic [OBUF_LAW-1:0] col_addr;
   logic col_pslot_end;
-  logic col_slot_end;
+  logic col_row_end;
 
   logic word_last;
   logic [OBUF_LAW-1:0] word_offset;
@@ -47,7 +47,7 @@ module gw_post_obuf
   logic wr_merge;
   logic [OBUF_LAW-1:0] wr_addr;
   logic wr_pslot_end;
-  logic wr_slot_end;
+  logic wr_row_end;
 
   // ram port
   logic post_read;
@@ -82,7 +82,7 @@ module gw_post_obuf
       col_merge     <= 1'b0;
       col_addr      <= '0;
       col_pslot_end <= 1'b0;
-      col_slot_end  <= 1'b0;
+      col_row_end   <= 1'b0;
     end else begin
       col_valid <= beat_valid;
       col_pool <= beat_tag.pool;
@@ -92,7 +92,7 @@ module gw_post_obuf
       col_merge <= beat_valid && word_last && beat_tag.pool && beat_tag.pool_row_odd;
       col_addr <= beat_tag.out_addr + word_offset;
       col_pslot_end <= beat_valid && beat_tag.pslot_end;
-      col_slot_end <= beat_valid && beat_tag.slot_end;
+      col_row_end <= beat_valid && beat_tag.row_end && (!beat_tag.pool || beat_tag.pool_row_odd);
     end
   end
 
@@ -121,13 +121,13 @@ module gw_post_obuf
       wr_merge     <= 1'b0;
       wr_addr      <= '0;
       wr_pslot_end <= 1'b0;
-      wr_slot_end  <= 1'b0;
+      wr_row_end   <= 1'b0;
     end else begin
       wr_valid     <= col_complete;
       wr_merge     <= col_merge;
       wr_addr      <= col_addr;
       wr_pslot_end <= col_pslot_end;
-      wr_slot_end  <= col_slot_end;
+      wr_row_end   <= col_row_end;
     end
   end
 
@@ -197,14 +197,14 @@ module gw_post_obuf
     end
   end
 
-  // done pulses follow the last word write
+  // done pulses follow the last word write of the beat or row
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       pslot_released <= 1'b0;
-      slot_done      <= 1'b0;
+      row_done       <= 1'b0;
     end else begin
       pslot_released <= wr_pslot_end;
-      slot_done      <= wr_slot_end;
+      row_done       <= wr_row_end;
     end
   end
 

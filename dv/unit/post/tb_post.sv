@@ -297,7 +297,7 @@ module tb_post;
       outputs += out_chans;
       sat_queue.push_back('{OUT_CH_W'(count), layer});
       released_expected += tag.pslot_end;
-      done_expected += tag.slot_end;
+      done_expected += tag.row_end && (!row.pool || odd);
 
       // expected buffer bytes
       for (int l = 0; l < out_chans; l++) begin
@@ -400,7 +400,7 @@ module tb_post;
   always @(posedge clk) begin
     load_t load;
     sat_t  sat;
-    if (!rst_n && reset_held && (ctl.sat_valid || ctl.pslot_released || ctl.slot_done
+    if (!rst_n && reset_held && (ctl.sat_valid || ctl.pslot_released || ctl.row_done
         || ctl.pslot_loaded || obuf.rsp_valid)) begin
       fail("output valid during reset");
     end
@@ -438,7 +438,7 @@ module tb_post;
         end
       end
       released_seen += int'(ctl.pslot_released);
-      done_seen += int'(ctl.slot_done);
+      done_seen += int'(ctl.row_done);
     end
   end
 
@@ -529,7 +529,7 @@ module tb_post;
     // wait for the slot, then read it back
     for (int wait_cycles = 0; done_seen != done_expected; wait_cycles++) begin
       if (wait_cycles > 100) begin
-        fail("slot_done missing");
+        fail("row_done missing");
         break;
       end
       @(posedge clk);

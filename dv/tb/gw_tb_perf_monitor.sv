@@ -26,6 +26,12 @@ module gw_tb_perf_monitor (
   localparam int CompRow = 7;
 
   bit enabled;
+  bit trace;
+  longint trace_busy;
+  longint trace_line;
+  longint trace_space;
+  longint trace_r;
+  longint trace_empty;
   longint window;
   longint busy;
   longint last_beat;
@@ -36,6 +42,8 @@ module gw_tb_perf_monitor (
   longint write_starved;
   longint read_capped;
   longint read_empty;
+  longint read_blocked;
+  longint read_waiting;
   bit seen_beat;
   logic active_q;
 
@@ -68,6 +76,8 @@ module gw_tb_perf_monitor (
     write_starved = 0;
     read_capped = 0;
     read_empty = 0;
+    read_blocked = 0;
+    read_waiting = 0;
     for (int c = 0; c < CAUSES; c++) begin
       idle[c] = 0;
       idle_at_beat[c] = 0;
@@ -81,6 +91,12 @@ module gw_tb_perf_monitor (
     string text;
     int file;
     enabled = 1'b0;
+    trace = $test$plusargs("perf_trace");
+    trace_busy = 0;
+    trace_line = 0;
+    trace_space = 0;
+    trace_r = 0;
+    trace_empty = 0;
     active_q = 1'b0;
     clear();
     if ($value$plusargs("stim=%s", path)) begin
@@ -125,6 +141,8 @@ module gw_tb_perf_monitor (
     $display("PERF w_starved %.3f", real'(write_starved) / real'(window));
     $display("PERF r_capped %.3f", real'(read_capped) / real'(window));
     $display("PERF r_empty %.3f", real'(read_empty) / real'(window));
+    $display("PERF r_blocked %.3f", real'(read_blocked) / real'(window));
+    $display("PERF r_waiting %.3f", real'(read_waiting) / real'(window));
   endtask
 
   // one report per busy period of the block, printed as it goes idle
@@ -150,6 +168,28 @@ module gw_tb_perf_monitor (
         read_capped = read_capped + 1;
       end else if (tb_top.dut.u_dma.u_rd.u_burst.outstanding == '0 && !tb_top.axi.arvalid) begin
         read_empty = read_empty + 1;
+      end
+      if (tb_top.axi.rvalid && !tb_top.axi.rready) begin
+        read_blocked = read_blocked + 1;
+      end else if (!tb_top.axi.rvalid && tb_top.dut.u_dma.u_rd.u_burst.outstanding != '0) begin
+        read_waiting = read_waiting + 1;
+      end
+      if (trace) begin
+        trace_busy = trace_busy + longint'(beat_valid);
+        trace_line = trace_line + longint'(!beat_valid && cause_of() == CAUSE_LINE);
+        trace_space = trace_space + longint'(!beat_valid && cause_of() == CAUSE_SPACE);
+        trace_r = trace_r + longint'(handshake[CH_R]);
+        trace_empty = trace_empty
+            + longint'(tb_top.dut.u_dma.u_rd.u_burst.outstanding == '0 && !tb_top.axi.arvalid);
+        if (window % 256 == 0) begin
+          $display("TRACE %0d busy %0d line %0d space %0d r %0d r_empty %0d", window, trace_busy,
+                   trace_line, trace_space, trace_r, trace_empty);
+          trace_busy = 0;
+          trace_line = 0;
+          trace_space = 0;
+          trace_r = 0;
+          trace_empty = 0;
+        end
       end
     end else if (active_q) begin
       if (enabled && seen_beat) report();

@@ -17,6 +17,7 @@ module gw_seq_chk
     input logic wr_valid,
     input logic wr_ready,
     input wr_req_t wr_req,
+    input logic wr_across,
     input logic seg_valid,
     input logic seg_ready,
     input seg_t seg,
@@ -35,7 +36,20 @@ module gw_seq_chk
     input logic [SEG_COUNT_W-1:0] seg_inflight,
     input logic [OUT_SLOT_W:0] slots_held,
     input logic [COUNT_W-1:0] tiles_ready,
-    input logic [COUNT_W-1:0] tile_seq
+    input logic [COUNT_W-1:0] tile_seq,
+
+    // write walker
+    input logic src_done,
+    input logic wr_done,
+    input logic src_mark_valid,
+    input logic done_mark_valid,
+    input logic marks_ready,
+    input logic piece_form,
+    input logic [SLOT_ROWS_W-1:0] piece_rows,
+    input logic [OBUF_LAW+1:0] rows_ready,
+    input logic [SLOT_ROWS_W-1:0] steps_left,
+    input logic marks_empty,
+    input logic piece_issuing
 );
 
   default clocking cb @(posedge clk);
@@ -44,7 +58,7 @@ module gw_seq_chk
 
   // requests and segments hold until taken
   assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_req));
-  assert property (wr_valid && !wr_ready |=> wr_valid && $stable(wr_req));
+  assert property (wr_valid && !wr_ready |=> wr_valid && $stable(wr_req) && $stable(wr_across));
   assert property (seg_valid && !seg_ready |=> seg_valid && $stable(seg));
 
   // descriptors arrive with consecutive layer numbers
@@ -63,6 +77,23 @@ module gw_seq_chk
 
   // squash only grows while draining
   assert property (draining |=> (($past(squash) & ~squash) == '0));
+
+  // every request pulse finds its mark, and a mark always has room
+  assert property (src_done |-> src_mark_valid);
+  assert property (wr_done |-> done_mark_valid);
+  assert property (wr_valid && wr_ready |-> marks_ready);
+
+  // a piece takes only written rows, and only with the cursor at its first row
+  assert property (piece_form |-> piece_rows != '0 && (OBUF_LAW + 2)'(piece_rows) <= rows_ready);
+  assert property (piece_form |-> steps_left == '0);
+  assert property (32'(rows_ready) <= OBUF_BANK_WORDS);
+
+  // the drain ends only once every request has given both pulses, so a flush finds no mark
+  assert property (disable iff (!rst_n) flush |-> marks_empty && !piece_issuing && !wr_valid);
+
+  // a request across channels is one contiguous range over at most every bank
+  assert property (wr_valid && wr_across |-> wr_req.pitch == ADDR_W'(wr_req.row_bytes)
+                   && 32'(wr_req.rows) <= OBUF_BANKS);
 
   // one record per layer, in push order
   logic [LAYER_W-1:0] record_next;
@@ -93,6 +124,7 @@ bind gw_seq gw_seq_chk u_gw_seq_chk (
     .wr_valid(wr_req.valid),
     .wr_ready(wr_req.ready),
     .wr_req(wr_req.req),
+    .wr_across(wr_req.across),
     .seg_valid(seg.valid),
     .seg_ready(seg.ready),
     .seg(seg.seg),
@@ -107,5 +139,16 @@ bind gw_seq gw_seq_chk u_gw_seq_chk (
     .seg_inflight(seg_inflight),
     .slots_held(u_write.push_ptr - u_write.retire_ptr),
     .tiles_ready(tiles_ready),
-    .tile_seq(u_compute.tile_seq)
+    .tile_seq(u_compute.tile_seq),
+    .src_done(wr_req.src_done),
+    .wr_done(wr_req.done),
+    .src_mark_valid(u_write.src_mark_valid),
+    .done_mark_valid(u_write.done_mark_valid),
+    .marks_ready(u_write.src_mark_ready && u_write.done_mark_ready),
+    .piece_form(u_write.form),
+    .piece_rows(u_write.take_rows),
+    .rows_ready(u_write.rows_ready),
+    .steps_left(u_write.steps_left),
+    .marks_empty(u_write.src_mark_count == '0 && u_write.done_mark_count == '0),
+    .piece_issuing(u_write.issuing)
 );

@@ -64,6 +64,13 @@ module gw_seq_plan
     P_BYTES_DONE,
     P_SLOT_TRY,
     P_SLOT_CHECK,
+    P_COUNT_TRY,
+    P_COUNT_CHECK,
+    P_EVEN_START,
+    P_EVEN_TRY,
+    P_EVEN_CHECK,
+    P_EVEN_DONE,
+    P_SLOT_WORDS,
     P_BAND_OUT,
     P_SLOT,
     P_EARLY,
@@ -73,6 +80,12 @@ module gw_seq_plan
 
   localparam int WIDE_W = 32;
   localparam int BIT_W = 4;
+
+  // a slot channel fills one 64-beat write burst, and a run stays within one 32-beat read
+  // burst (RUN_BYTES_MIN) at any byte alignment, because compute waits for a run of all 16
+  // channels and a longer run leaves the array further behind the reads at a layer's end
+  localparam int SLOT_BYTES_TARGET = 2 * SLOT_BYTES_MIN;
+  localparam int RUN_BYTES_TARGET = RUN_BYTES_MIN - AXI_STRB_W + 1;
 
   state_e state;
   state_e ret;
@@ -108,6 +121,7 @@ module gw_seq_plan
   logic [WIDE_W-1:0] unit;
   logic [MAP_W-1:0] rows_out;
   logic [MAP_W-1:0] slot_cap;
+  logic [MAP_W-1:0] slot_count;
 
   // byte ranges, worked out beside the tile plan
   logic ranges_start;
@@ -369,15 +383,59 @@ module gw_seq_plan
 
         P_SLOT_CHECK: begin
           if (bitpos == '0) begin
-            mul_a <= d.out_row_pitch;
-            mul_b <= CH_W'(rows_out);
-            mul_acc <= '0;
-            ret <= P_BAND_OUT;
-            state <= P_MUL;
+            bitpos <= BIT_W'(MAP_W - 1);
+            state  <= P_COUNT_TRY;
           end else begin
             bitpos <= bitpos - 1'b1;
             state  <= P_SLOT_TRY;
           end
+        end
+
+        P_COUNT_TRY: begin
+          state <= P_COUNT_CHECK;
+        end
+
+        P_COUNT_CHECK: begin
+          if (bitpos == '0) begin
+            state <= P_EVEN_START;
+          end else begin
+            bitpos <= bitpos - 1'b1;
+            state  <= P_COUNT_TRY;
+          end
+        end
+
+        P_EVEN_START: begin
+          bitpos <= BIT_W'(MAP_W - 1);
+          state  <= P_EVEN_TRY;
+        end
+
+        P_EVEN_TRY: begin
+          state <= P_EVEN_CHECK;
+        end
+
+        P_EVEN_CHECK: begin
+          if (bitpos == '0) begin
+            state <= P_EVEN_DONE;
+          end else begin
+            bitpos <= bitpos - 1'b1;
+            state  <= P_EVEN_TRY;
+          end
+        end
+
+        P_EVEN_DONE: begin
+          mul_a <= WIDE_W'(pl.out_words);
+          mul_b <= CH_W'(pl.slot_rows);
+          mul_acc <= '0;
+          ret <= P_SLOT_WORDS;
+          state <= P_MUL;
+        end
+
+        P_SLOT_WORDS: begin
+          mul_a <= d.out_row_pitch;
+          mul_b <= CH_W'(rows_out);
+          mul_acc <= '0;
+          ret <= P_BAND_OUT;
+          state <= P_MUL;
         end
 
         P_BAND_OUT: begin
@@ -538,7 +596,7 @@ module gw_seq_plan
         pl.band_pitch <= mul_acc;
       end
 
-      // rows per run, at least RUN_BYTES_MIN where the rows are dense
+      // rows per run, the most that fit one read burst where the rows are dense
       P_BLOCK: begin
         pl.block_pitch <= mul_acc;
         fit <= '0;
@@ -553,14 +611,14 @@ module gw_seq_plan
       P_RUN_CHECK: begin
         logic [MAP_W-1:0] run;
         run = fit;
-        if (try_words < WIDE_W'(RUN_BYTES_MIN)) begin
+        if (try_words <= WIDE_W'(RUN_BYTES_TARGET)) begin
           run = try_value;
           fit <= try_value;
           fit_words <= try_words;
         end
         if (bitpos == '0) begin
           pl.run_rows <= (run >= MAP_W'((1 << RUN_W) - 1)) ? RUN_W'((1 << RUN_W) - 1) :
-              RUN_W'(run + 1'b1);
+              (run == '0) ? RUN_W'(1) : RUN_W'(run);
           pl.first_run <= is_1x1 ? RUN_W'(1) : RUN_W'(3) - RUN_W'(d.pad_top);
           pl.first_run_words <= (is_1x1 ? '0 : ACT_AW'(pl.line_words) << !d.pad_top)
               + ACT_AW'(pl.line_words);
@@ -591,7 +649,7 @@ module gw_seq_plan
       end
 
       P_BYTES_CHECK: begin
-        if (try_words < WIDE_W'(SLOT_BYTES_MIN)) begin
+        if (try_words < WIDE_W'(SLOT_BYTES_TARGET)) begin
           fit <= try_value;
           fit_words <= try_words;
         end
@@ -623,7 +681,48 @@ module gw_seq_plan
           pl.slot_words <= (try_words <= WIDE_W'(OBUF_BANK_WORDS / 2) && try_value <= rows_out
               && try_value <= slot_cap) ?
               (OBUF_LAW + 1)'(try_words) : (OBUF_LAW + 1)'(fit_words);
+          fit <= '0;
+          fit_words <= '0;
         end
+      end
+
+      // slots of a band all but even, so that no short slot waits behind a full one
+      P_COUNT_TRY: begin
+        try_value <= fit | (MAP_W'(1) << bitpos);
+        try_words <= fit_words + (WIDE_W'(pl.slot_rows) << bitpos);
+      end
+
+      P_COUNT_CHECK: begin
+        if (try_words < WIDE_W'(rows_out)) begin
+          fit <= try_value;
+          fit_words <= try_words;
+        end
+      end
+
+      P_EVEN_START: begin
+        slot_count <= fit + 1'b1;
+        fit <= '0;
+        fit_words <= '0;
+      end
+
+      P_EVEN_TRY: begin
+        try_value <= fit | (MAP_W'(1) << bitpos);
+        try_words <= fit_words + (WIDE_W'(slot_count) << bitpos);
+      end
+
+      P_EVEN_CHECK: begin
+        if (try_words < WIDE_W'(rows_out)) begin
+          fit <= try_value;
+          fit_words <= try_words;
+        end
+      end
+
+      P_EVEN_DONE: begin
+        pl.slot_rows <= SLOT_ROWS_W'(fit + 1'b1);
+      end
+
+      P_SLOT_WORDS: begin
+        pl.slot_words <= (OBUF_LAW + 1)'(mul_acc);
       end
 
       P_BAND_OUT: begin

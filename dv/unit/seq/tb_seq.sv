@@ -548,7 +548,7 @@ module tb_seq;
 
   run_seg_t beat_queue[$];
   int beat_col = 0;
-  int post_slot_due[$];
+  int post_row_due[$];
   int post_pslot_due[$];
   int seg_done_due[$];
 
@@ -600,7 +600,7 @@ module tb_seq;
     seg.ready <= rst_n && (beat_queue.size() < 4) && ($urandom_range(99) >= seg_stall);
     beat.valid <= 1'b0;
     seg.done <= 1'b0;
-    post_ctl.slot_done <= 1'b0;
+    post_ctl.row_done <= 1'b0;
     post_ctl.pslot_released <= 1'b0;
     post_ctl.sat_valid <= 1'b0;
 
@@ -660,7 +660,7 @@ module tb_seq;
         void'(beat_queue.pop_front());
         beat_col <= 0;
         seg_done_due.push_back(cycle + 2);
-        if (s.tag.slot_end) post_slot_due.push_back(cycle + 20);
+        if (s.tag.last_pass && (!s.tag.pool || s.tag.pool_row_odd)) post_row_due.push_back(cycle + 20);
         if (s.tag.pslot_end) post_pslot_due.push_back(cycle + 20);
       end else begin
         beat_col <= beat_col + 1;
@@ -671,9 +671,9 @@ module tb_seq;
       seg.done <= 1'b1;
       void'(seg_done_due.pop_front());
     end
-    if (post_slot_due.size() != 0 && cycle >= post_slot_due[0]) begin
-      post_ctl.slot_done <= 1'b1;
-      void'(post_slot_due.pop_front());
+    if (post_row_due.size() != 0 && cycle >= post_row_due[0]) begin
+      post_ctl.row_done <= 1'b1;
+      void'(post_row_due.pop_front());
     end
     if (post_pslot_due.size() != 0 && cycle >= post_pslot_due[0]) begin
       post_ctl.pslot_released <= 1'b1;
@@ -765,39 +765,45 @@ module tb_seq;
       int ow;
       int words;
       int lat;
+      bit across;
       q = wr_req.req;
       d = descs[find_desc(q.layer, 0)];
       off = q.base - d.out_base;
       chan = off / d.out_ch_pitch;
       row0 = (off % d.out_ch_pitch) / d.out_row_pitch;
       ow = ceil_div(d.out_width, 32);
+      across = wr_req.across;
       if ((off % d.out_ch_pitch) % d.out_row_pitch != 0) fail("write not at a row start");
-      if (q.row_bytes != d.out_width || q.pitch != d.out_row_pitch) fail("write shape");
+      if (q.row_bytes != d.out_width || q.pitch != (across ? d.out_ch_pitch : d.out_row_pitch))
+        fail("write shape");
+      if (across && d.out_ch_pitch != d.out_width) fail("write across channels that are apart");
       if (q.src[OBUF_AW-1:OBUF_LAW] != (chan % 16)) fail("write bank");
       for (int i = 0; i < q.rows; i++) begin
         int local_word;
+        int chan_i;
+        int row_i;
         string key;
         owner_t o;
-        local_word = (q.src[OBUF_LAW-1:0] + i * ow) % OBUF_BANK_WORDS;
+        chan_i = across ? chan + i : chan;
+        row_i = across ? row0 : row0 + i;
+        local_word = (q.src[OBUF_LAW-1:0] + (across ? 0 : i * ow)) % OBUF_BANK_WORDS;
         o = obuf_owner[local_word];
-        if (!o.valid || o.layer != q.layer || o.group != chan / 16 || o.row != row0 + i) begin
+        if (!o.valid || o.layer != q.layer || o.group != chan_i / 16 || o.row != row_i) begin
           fail($sformatf(
                "write layer %0d chan %0d row %0d from word %0d owned by %0d/%0d/%0d",
                q.layer,
-               chan,
-               row0 + i,
+               chan_i,
+               row_i,
                local_word,
                o.layer,
                o.group,
                o.row
                ));
         end
-        key = $sformatf("%0d/%0d/%0d", d.tag, chan, row0 + i);
+        key = $sformatf("%0d/%0d/%0d", d.tag, chan_i, row_i);
         if (written.exists(key)) fail($sformatf("row written twice %s", key));
         written[key] = 1;
-      end
-      for (int i = 0; i < q.rows; i++) begin
-        wr_rows.push_back($sformatf("%0d/%0d/%0d", d.tag, chan, row0 + i));
+        wr_rows.push_back(key);
       end
       wr_rows.push_back("");
       wr_count[q.layer] = wr_count.exists(q.layer) ? wr_count[q.layer] + 1 : 1;

@@ -4,7 +4,7 @@ Grasswren-CNN microarchitecture
 The engine is nine units around one compute pipeline. gw_seq plans each layer
 and runs three walkers over its loop nest: the fetch walker issues DMA reads in
 the order in which compute needs the data, the compute walker sends output rows
-to gw_act_buf, and the write walker drains finished output slots to memory.
+to gw_act_buf, and the write walker drains written output rows to memory.
 Everything from gw_act_buf's beat output to gw_post is a fixed-latency pipeline
 with valid bits and no stall.
 
@@ -121,6 +121,40 @@ B and ``OW = ceil(Wo / 32)`` words per row is at local word ``B + r * OW``,
 modulo the bank size, in the bank of each channel. Here Wo is the written
 width, after pooling.
 
+The planner caps a slot at half a bank, at the output rows of the band and at
+the rows that reach 1,024 bytes per channel, and then evens the slots of a band
+out. With ``n`` slots needed at the cap, each slot holds
+``ceil(rows / n)`` rows, so a 56-row band at Wo = 56 gets four slots of 14
+rows rather than 16, 16, 16 and 8. A short slot behind a full one would wait
+for the full one's space, which comes back only when its last channel has been
+read.
+
+The write walker turns slots into write requests piece by piece, counting the
+rows that gw_post reports written. A layer is written in one of two modes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Mode
+     - Used when
+     - Piece and requests
+   * - channel
+     - ``out_ch_pitch`` differs from Wo, or the slot has one channel
+     - The whole slot, once all its rows are written. One request per channel
+       covers the slot's rows, which gw_dma merges into one range when
+       ``out_row_pitch`` equals Wo.
+   * - row
+     - ``out_ch_pitch`` equals Wo (row-interleaved output)
+     - One output row, as soon as it is written. One request covers that row
+       of every channel of the slot, read across the banks.
+
+Buffer words come back to the compute walker in ring order as the requests
+that read them report ``src_done``. A row-mode piece returns its row's words,
+and the last piece of a slot returns what is left of the slot. A slot retires
+when the responses of all its requests have arrived, in push order, and only
+then moves the row watermark of its group.
+
 Interfaces between units
 ------------------------
 
@@ -165,7 +199,10 @@ Write requests (``gw_wr_req_if``)
 A write request moves ``rows`` rows of ``row_bytes`` bytes from the output
 buffer, row i read from bank ``src[OBUF_AW-1:OBUF_LAW]`` at local word
 ``src[OBUF_LAW-1:0] + i * ceil(row_bytes / 32)`` modulo the bank size, to
-``base + i * pitch``. Rows that are merged into one linear range still start
+``base + i * pitch``. With ``across`` set, row i is instead read from bank
+``src[OBUF_AW-1:OBUF_LAW] + i`` at local word ``src[OBUF_LAW-1:0]``, which
+writes one output row of consecutive channels, and the request has at most as
+many rows as there are banks from the first one. Rows that are merged into one linear range still start
 at their own buffer words. gw_dma strobes exactly the bytes of the rows. Every
 accepted request gives exactly one ``src_done`` pulse when all its words have
 been read from the buffer and one ``done`` pulse when all its write responses
@@ -243,9 +280,11 @@ Post-processing (``gw_post_ctl_if``, ``gw_obuf_rd_if``)
 
 gw_post pulses ``pslot_loaded`` when a group's last word has arrived, with one
 ``pslot_bad`` bit per malformed record. gw_seq decides which records count. A
-beat uses the slot named by ``tag.pslot``. ``pslot_released`` and ``slot_done``
-pulse once the beat tagged ``pslot_end`` or ``slot_end`` has its outputs in the
-buffer. ``sat_valid`` carries the saturated outputs of one beat among its
+beat uses the slot named by ``tag.pslot``. ``pslot_released``
+pulses once the beat tagged ``pslot_end`` has its outputs in the buffer.
+``row_done`` pulses once per output row, in the cycle after the word that
+holds the row's last column is written (with pooling, only for the odd row of
+each pair). ``sat_valid`` carries the saturated outputs of one beat among its
 ``out_chans`` channels. Without pooling output ox of channel l goes to byte
 ox mod 32 of local word ``out_addr + ox / 32`` in bank l. With pooling, gw_seq
 computes only the even part of the map, so every column and row has a partner,
@@ -253,3 +292,66 @@ and gw_post writes the maximum of each 2×2 block at column ``out_col / 2`` of
 the row at ``tag.out_addr`` when ``pool_row_odd`` is set. The output buffer port gives
 gw_post's own writes priority. Reads from gw_dma return in order with any
 latency and are never back-pressured.
+
+Performance
+-----------
+
+Depthwise throughput
+~~~~~~~~~~~~~~~~~~~~
+
+Depthwise maps the 16 channels of a group onto the 16 lanes and issues one
+output pixel per beat, using only input-channel slot 0 of each lane. Each beat
+then reads one 16-byte input column of the group and writes 16 output bytes,
+exactly one 128-bit AXI beat each way. Gathering 4 adjacent pixels into the 4
+input-channel slots would fill the array, but every beat would then need 64
+input bytes and produce 64 output bytes, four AXI beats each way, while each
+direction of the port moves at most one beat per cycle. The array could then be
+busy for at most 25% of the cycles, and 22.5% under the specification's 10%
+handshake stall rate, against 90% with one pixel per beat.
+
+The budget of a depthwise 3×3 layer on a 56×56 map with 64 channels, stride 1
+and padding 1, as built, is given below. Each data channel carries at most 0.9
+beats per cycle under the specification's test conditions, so the read channel
+sets the floor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Item
+     - Beats or cycles
+     - Note
+   * - Array beats (4 groups × 56 × 56)
+     - 12,544
+     -
+   * - Read beats (input, weights, parameters)
+     - 12,680
+     - 12,544 + 72 + 64
+   * - Write beats
+     - 12,544
+     - 16 bytes per array beat
+   * - Read floor at 0.9 beats per cycle
+     - 14,089 cycles
+     - ceiling of 89.0% utilization
+   * - Cycles allowed at 80%
+     - 15,680
+     -
+   * - Left for start, end and read idle
+     - 1,591 cycles
+     -
+
+A read run holds the fewest rows of a channel that reach 512 bytes (10 rows,
+560 bytes, at this width), which the DMA splits into a 32-beat and a 3- or
+4-beat burst. The 16 reads that may be outstanding then carry about 280 beats,
+just above the 270 that a 300-cycle read latency needs at 0.9 beats per cycle.
+A row can be computed only once the run holding it has arrived for all 16
+channels, so at the end of the layer the array finishes about one run set
+(16 runs) after the last read. Each tile's reads start with runs of 2 and 4
+rows, which are latency-bound.
+
+Output slots of 14 rows give 784-byte channel requests (49 beats), and the 8
+writes that may be outstanding carry 392 beats against 319 at the longest
+response latency. Row-interleaved output writes 896-byte rows of 16 channels
+(56 beats). The start costs the first read latency and the first runs of the
+16 channels. The end costs the drain of the last slot and the last response
+latency in channel mode, or one row and one latency in row mode.

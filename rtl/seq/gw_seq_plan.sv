@@ -81,11 +81,8 @@ module gw_seq_plan
   localparam int WIDE_W = 32;
   localparam int BIT_W = 4;
 
-  // a slot channel fills one 64-beat write burst, and a run stays within one 32-beat read
-  // burst (RUN_BYTES_MIN) at any byte alignment, because compute waits for a run of all 16
-  // channels and a longer run leaves the array further behind the reads at a layer's end
+  // twice the old minimum, so that a slot channel fills one 64-beat write burst
   localparam int SLOT_BYTES_TARGET = 2 * SLOT_BYTES_MIN;
-  localparam int RUN_BYTES_TARGET = RUN_BYTES_MIN - AXI_STRB_W + 1;
 
   state_e state;
   state_e ret;
@@ -596,7 +593,7 @@ module gw_seq_plan
         pl.band_pitch <= mul_acc;
       end
 
-      // rows per run, the most that fit one read burst where the rows are dense
+      // rows per run, at least RUN_BYTES_MIN where the rows are dense
       P_BLOCK: begin
         pl.block_pitch <= mul_acc;
         fit <= '0;
@@ -611,14 +608,14 @@ module gw_seq_plan
       P_RUN_CHECK: begin
         logic [MAP_W-1:0] run;
         run = fit;
-        if (try_words <= WIDE_W'(RUN_BYTES_TARGET)) begin
+        if (try_words < WIDE_W'(RUN_BYTES_MIN)) begin
           run = try_value;
           fit <= try_value;
           fit_words <= try_words;
         end
         if (bitpos == '0) begin
           pl.run_rows <= (run >= MAP_W'((1 << RUN_W) - 1)) ? RUN_W'((1 << RUN_W) - 1) :
-              (run == '0) ? RUN_W'(1) : RUN_W'(run);
+              RUN_W'(run + 1'b1);
           pl.first_run <= is_1x1 ? RUN_W'(1) : RUN_W'(3) - RUN_W'(d.pad_top);
           pl.first_run_words <= (is_1x1 ? '0 : ACT_AW'(pl.line_words) << !d.pad_top)
               + ACT_AW'(pl.line_words);

@@ -224,7 +224,7 @@ bind gw_dma gw_dma_chk u_gw_dma_chk (
     .wr_req_row_bytes(wr_req.req.row_bytes),
     .wr_req_rows(wr_req.req.rows),
     .wr_req_across(wr_req.across),
-    .wr_req_bank(wr_req.req.src[OBUF_AW-1:OBUF_LAW]),
+    .wr_req_bank(wr_req.req.src[gw_pkg::OBUF_AW-1:gw_pkg::OBUF_LAW]),
     .obuf_req_valid(obuf.req_valid),
     .obuf_req_ready(obuf.req_ready),
     .obuf_req_addr(obuf.req_addr),

@@ -497,7 +497,6 @@
     function void step();
       if (rd.valid && rd.ready) begin
         void'(queue.pop_front());
-        void'(across.pop_front());
         sent++;
       end
       if (queue.size() != 0 && (rd.valid && !rd.ready || !chance(gap_percent))) begin

@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. Rows 1 to 9 come from that review,
-and rows 10 to 14 from a second reading of the plan against the requirements.
+rows 10 to 14 from a second reading of the plan against the requirements, and
+rows 15 to 19 from the review of the change to the depthwise output path.
 The plan was fixed for every case below except where the fix column says
 otherwise. The last column names the test or run that covers the case. Test names
 are case files in ``dv/tests/cases`` run by ``make test``, or unit testbench
@@ -124,8 +125,9 @@ targets.
        output slots of 14 rows leave a tail at the end of the last tile that
        uses up the margin of the 80% target.
      - medium
-     - Not yet fixed. Tapered read runs and output slots at the end of a
-       layer are the planned fix.
+     - Partly fixed. Output slots are evened out to 14 rows and written as
+       soon as they are complete (rows 15 to 19). Read runs still start every
+       tile at 2 rows and are not tapered at the end of a layer.
      - ``perf_dw_56x56`` (``make perf``). Fails, listed in the known issues.
    * - 14
      - Two layers write the channel halves of one tensor, and a third reads
@@ -135,3 +137,58 @@ targets.
      - Not yet fixed. Watermarks per producer for channel-aligned slices of
        the input are the planned fix.
      - ``perf_concat_gap`` (``make perf``). Result in the known issues.
+   * - 15
+     - Depthwise 56×56 with 64 channels in planar output, with 16-row slots.
+       Each group ends with a short slot (16, 16, 16 and 8 rows), and the
+       next group's first full slot waits until the last channel of the slot
+       before it has been read, about 500 idle cycles at each group change.
+     - medium
+     - The planner evens the slots of a band out (``ceil(rows / n)`` rows for
+       the ``n`` slots needed at the cap), 14 rows at Ho = 56.
+     - ``perf_dw_56x56`` (``make perf``) with the idle cycles split by cause.
+       Output-space idle went from 1,448 cycles before the change to 230. Fails on utilization, listed in the known issues.
+   * - 16
+     - The same layer at its start. The ramp slots of 1, 2, 4 and 8 rows give
+       64 channel requests of 4 to 28 beats, and with 8 bursts outstanding the
+       array waits for space behind them, about 240 cycles with latency drawn
+       from 50 to 300 and 730 at a fixed 300.
+     - medium
+     - Not changed. The ramp is kept because it lets the first rows of a
+       layer fit beside the slots of the layer before it. The measured cost
+       is within the output-space idle of row 15.
+     - ``perf_dw_56x56`` (``make perf``), idle cycles by cause. The fixed
+       300-cycle latency was not run.
+   * - 17
+     - The same layer at its end. Splitting the last slot into smaller pieces
+       in channel mode gives 32 bursts of 11 to 18 beats, and every 8 of them
+       cost a full response latency, so the tail grows.
+     - medium
+     - Channel mode writes whole slots only. Row mode writes each row as it is
+       finished.
+     - ``perf_dw_56x56`` and ``perf_dw_56x56_interleaved`` (``make perf``),
+       tail after the last beat 1,120 cycles (2,012 before the change) and 371.
+   * - 18
+     - A last slot of exactly the taper size formed a second piece of zero
+       rows, a request that gw_dma cannot issue, and the layer hung.
+     - high
+     - No taper, so a piece always holds at least one written row. Checker
+       assertions require at least one row in every piece and every write
+       request.
+     - ``dw_c5``, ``dw_c20``, ``dw_odd_width``, ``pool_dw`` and the gw_seq
+       unit tests, with assertions on. Pass. A unit sweep of the last slot's
+       size was not added.
+   * - 19
+     - An abort or a failing layer in mid-slot, with rows counted for a piece
+       that never forms and requests still in gw_dma. Clearing the request
+       marks at the flush would let a drained request's response retire the
+       next layer's slot early.
+     - high
+     - The flush comes only after gw_dma reports both sides idle and the
+       compute pipeline has been quiet for 64 cycles, so every request has
+       given both pulses and no row is still on its way. The flush then
+       clears the row count, the slot ring and the marks. A checker asserts
+       that the marks are empty and no piece is being issued at the flush.
+     - ``abort_write_burst``, ``abort_write_burst_late``,
+       ``abort_dw_interleaved`` (row mode), ``dir_abort_write`` seeds 1 to
+       10 and the ``err_*`` cases. Pass. No case yet checks a descriptor
+       pushed after an abort byte for byte.

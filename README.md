@@ -80,10 +80,11 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Measure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Array utilization, 3×3 stride 1, 56×56, 64 → 64 | ≥ 90% | 96.3% | `make perf` (`perf_conv3x3_56x56`) |
-| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 66.7% | `make perf` (`perf_dw_56x56`) |
+| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 71.1% | `make perf` (`perf_dw_56x56`) |
+| Array utilization, the same layer into a row-interleaved output | ≥ 80% | 73.3% | `make perf` (`perf_dw_56x56_interleaved`) |
 | Gap, two independent 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_back_to_back`) |
 | Gap, chained 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_chain_56x56`) |
-| Gap, two depthwise 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_dw_back_to_back`) |
+| Gap, two depthwise 56×56 layers | ≤ 64 cycles | 8 | `make perf` (`perf_dw_back_to_back`) |
 | Gap, two 1×1 14×14 layers of eight groups | ≤ 64 cycles | 0 | `make perf` (`perf_param_gap_1x1`) |
 | Gap, reader of a tensor written by two layers | ≤ 64 cycles | 3,637 | `make perf` (`perf_concat_gap`) |
 | Accuracy, 40 layers against onnxruntime float Conv, within 1 LSB | ≥ 99.5% | 100% (71,960 outputs) | `make accuracy` |
@@ -110,13 +111,18 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built, or a weakness found by review. Failing cases are also listed in
 `dv/known_failures.txt`, so they run in every `make test` without failing it.
 
-- Depthwise 3×3 56×56 with 64 channels keeps the array 66.7% busy against the
-  80% target (`perf_dw_56x56`). Output writes limit it: a write request is one
-  channel of one output slot, 448 to 784 bytes, and eight outstanding write
-  bursts cannot cover 300 cycles of response latency at that size. Ramped
-  output slots and AW issue ahead of the W data were tried and moved it by
-  about one point. Longer requests, or tapered read runs and slots at the end
-  of the layer, are the next steps.
+- Depthwise 3×3 56×56 with 64 channels keeps the array 71.1% busy in planar
+  output (`perf_dw_56x56`) and 73.3% into a row-interleaved output
+  (`perf_dw_56x56_interleaved`), against the 80% target. Output rows are now
+  written whole slots at a time per channel, or row by row across the
+  channels where they are contiguous, in evenly sized slots. The perf monitor
+  of `make perf` now puts most idle cycles on missing line data (3,274 and
+  3,672 cycles): every tile of the layer starts its reads with runs of 2 and 4
+  rows, whose small bursts leave the read channel latency-bound, and the
+  array ends about one run set after the last read. In planar output the tail
+  after the last beat is 1,120 cycles, the drain of the last 14-row slot plus
+  one response latency. Starting the tiles after a layer's first with full
+  runs, and tapering the last runs of a layer, are the next steps.
 - A layer that reads a tensor assembled by several earlier layers waits until
   the last of them completes, because the row watermarks apply only to an
   exact chain (`perf_concat_gap`, 3,637 cycles against 64).

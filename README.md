@@ -65,7 +65,7 @@ packages into `build/venv` and then runs the same command.
 | `make lint` | Verilator `-Wall` and slang on the block, with and without the checkers. Waivers are in `rtl/lint/gw.vlt`, each with its reason. |
 | `make test` | unit testbenches, model self-checks, and every top-level case through `dv/run_tests.py` |
 | `make elab` | Yosys reads the whole block and checks for latches, loops, undriven and multiply driven nets |
-| `make perf` | the utilization and gap cases only |
+| `make perf` | the utilization and gap cases only, each printing its idle array cycles by cause and the busy fraction of each AXI channel |
 | `make accuracy` | the 40 accuracy layers on the RTL, compared against onnxruntime |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | the mutant table against each row's test |

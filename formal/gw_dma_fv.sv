@@ -427,6 +427,9 @@ module gw_dma_fv
 `endif
   assign wr_req.req = wr_hold ? wr_held : wr_new;
 
+  // requests read one bank per request, the mode the proofs cover
+  assign wr_req.across = 1'b0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_hold <= 1'b0;

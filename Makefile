@@ -13,7 +13,7 @@ UNIT_TESTS :=
 -include dv/unit/*/unit.mk
 -include formal/formal.mk
 
-.PHONY: all ci lint elab test unit model-test top-test accuracy perf coverage formal mutants synth pnr clean
+.PHONY: all ci lint elab test unit model-test top-test accuracy perf coverage formal mutants synth synth-timing pnr clean
 
 all: ci
 
@@ -56,6 +56,9 @@ mutants:
 
 synth:
 	$(MAKE) -C syn synth
+
+synth-timing:
+	$(MAKE) -C syn synth-timing
 
 pnr:
 	$(MAKE) -C syn pnr

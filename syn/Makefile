@@ -6,7 +6,7 @@ FLOW := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk \
 VARIANT ?= full
 export TMPDIR ?= /tmp
 
-.PHONY: files synth pnr
+.PHONY: files synth synth-timing pnr
 
 files:
 	mkdir -p $(BUILD)
@@ -17,6 +17,23 @@ files:
 
 synth: files
 	$(FLOW) synth
+	$(MAKE) synth-timing
+
+# slow-corner timing of the synthesized netlist before placement
+flow_var = $$($(FLOW) --no-print-directory print-$(1) | sed -n 's/^$(1): //p')
+
+synth-timing:
+	results=$(call flow_var,RESULTS_DIR); \
+	reports=$(call flow_var,REPORTS_DIR); \
+	libs="$(call flow_var,WC_LIB_FILES)"; \
+	if [ -z "$$libs" ] || [ ! -s "$$results/1_2_yosys.v" ]; then \
+	  echo "synth-timing: no netlist or libraries for $$results" >&2; exit 1; \
+	fi; \
+	mkdir -p "$$reports" && rm -f "$$reports/synth_timing.rpt" && \
+	TIMING_LIBS="$$libs" TIMING_NETLIST="$$results/1_2_yosys.v" \
+	TIMING_SDC=$(SYN_DIR)/constraints.sdc TIMING_REPORT="$$reports/synth_timing.rpt" \
+	sta -no_init -exit $(SYN_DIR)/timing.tcl > "$$reports/synth_timing.log" && \
+	python3 $(SYN_DIR)/timing_summary.py "$$reports/synth_timing.rpt"
 
 pnr: files
 	$(FLOW)

@@ -11,6 +11,11 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
+# The DMA W queue (32 entries of 148 bits) is the largest memory left to Yosys, and it
+# stays in flops. gw_fifo shows its head without a read cycle. The RAM macros have one
+# port, and a register file macro would need a prefetch register and a write bypass.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 export GDS_ALLOW_EMPTY = fake.*

@@ -154,7 +154,13 @@ module gw_seq_compute
   logic side_ready;  // room is checked against the count before a segment loads
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign p = plans[cur[PLAN_W-1:0]];
+  // The plan of the current layer is registered, because the four-way select would
+  // otherwise sit in front of every walker decision. A layer starts one cycle after its
+  // plan is published.
+  always_ff @(posedge clk) begin
+    p <= plans[cur[PLAN_W-1:0]];
+  end
+
   assign is_1x1 = (p.kernel == KERNEL_1X1);
   assign is_dw = (p.kernel == KERNEL_DW3X3);
   assign block_mode = is_dw || (p.block_chans != p.in_channels);

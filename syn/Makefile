@@ -1,9 +1,9 @@
 SYN_DIR := $(abspath .)
 ROOT := $(abspath ..)
 BUILD := $(ROOT)/build/syn
+VARIANT ?= full
 FLOW := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk \
 	SYN_DIR=$(SYN_DIR) SYN_BUILD=$(BUILD) WORK_HOME=$(BUILD) FLOW_VARIANT=$(VARIANT)
-VARIANT ?= full
 export TMPDIR ?= /tmp
 
 .PHONY: files synth synth-timing pnr

@@ -121,6 +121,21 @@ B and ``OW = ceil(Wo / 32)`` words per row is at local word ``B + r * OW``,
 modulo the bank size, in the bank of each channel. Here Wo is the written
 width, after pooling.
 
+Stores kept in flops
+~~~~~~~~~~~~~~~~~~~~
+
+Two stores larger than 4,096 bits are flops by choice. The DMA W queue holds
+32 beats of 148 bits (4,736 bits). ``gw_fifo`` presents its head without a
+read cycle, the ASAP7 RAM macros have one port, and a register file macro
+reads in the cycle after its address, so a macro would need a prefetch
+register and a write bypass in front of the W channel. Yosys infers the queue
+as a memory, and ``SYNTH_MEMORY_MAX_BITS`` in ``syn/config.mk`` is raised to
+8,192 bits for it. gw_post's eight parameter groups hold 16 records of 81 bits
+each (10,368 bits). The lanes read all 16 records of one group in every
+cycle, a 1,296-bit row, so a RAM would take six 64 × 256 macros with eight of
+their 64 rows used. Every other memory that Yosys infers holds at most 2,984
+bits (the descriptor queue in gw_csr).
+
 Interfaces between units
 ------------------------
 

@@ -90,6 +90,8 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | RTL line coverage, top-level cases | ≥ 90% | 98.6% (2,926 of 2,969) | `make coverage` |
 | RTL branch coverage, top-level cases | ≥ 90% | 97.2% (1,127 of 1,159) | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants`, run unit by unit |
+| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 483.2 ps | `make synth` |
+| Full-size netlist: cells, area, RAM macros | none | 1,568,393 cells, 294,256 µm², 44 macros | `make synth` |
 
 The RTL output of every accuracy layer is compared byte for byte with the
 reference model by the testbench, and the model's output is compared with
@@ -100,9 +102,21 @@ tasks reach 10 to 12 steps, the completion-order tasks 20 and 26 steps, and
 the 4 KiB rule for read bursts is proved unbounded. The same properties run as
 concurrent assertions in Verilator simulations of the formal harnesses.
 
-Not run yet: `make synth` and `make pnr` (OpenROAD flow on ASAP7), the timing
-of the full-size design at 480 MHz, and the gate-level check of the netlist in
-Icarus.
+`make synth` runs the OpenROAD flow's Yosys step on the full-size design and
+then times the netlist with OpenSTA (`syn/timing.tcl`) at 2,083 ps with the
+slow-corner libraries and `syn/constraints.sdc`. Paths from `rst_n` are left
+out, because synthesis leaves the reset net unbuffered. Every other net of more
+than 16 loads is timed a second time as a buffer tree of four loads per buffer,
+with a 10 fF load on its driver and 50 ps per tree level. Both analyses give a
+worst slack of 483.2 ps, and no endpoint fails. The worst path runs through 33
+cells from the compute walker's layer number (`cur` in gw_seq_compute) through
+the plan select to the band's top row. That select has been registered since
+the run, so the next path, 504.9 ps in gw_seq_act, is expected to be the worst.
+`syn/timing_summary.py` prints these figures and fails when a section of the
+report is missing or the slack is negative.
+
+Not run yet: `make pnr` (OpenROAD flow on ASAP7) and the gate-level check of
+the netlist in Icarus.
 
 ## Known issues
 
@@ -130,12 +144,9 @@ yet built, or a weakness found by review. Failing cases are also listed in
   completion or a two-row read request, which the Verilator runs cover.
 - No test yet pushes a descriptor as early as the block allows after an error
   is cleared with the maximum reads and writes outstanding.
-- `make synth`, `make pnr`, timing at 480 MHz and the gate-level check have not
-  been run. The likely critical paths are the act store's bank arbitration over
-  48 readers, the 48-way beat-issue decision, the DMA write packer's rotate
-  and the pool merge in gw_post.
-- The DMA W queue (32 beats) and gw_post's eight parameter groups (about
-  10,400 bits) are flops rather than RAMs.
+- `make pnr` and the gate-level check have not been run. The slack from
+  `make synth` is measured before placement, with no wires and an estimate for
+  the buffering of high-fanout nets, so it is not a sign-off figure.
 - With `GW_LANES` below 16 a depthwise weight block is not a whole number of
   store words, so reduced layout configurations cannot run depthwise layers.
 - Two mutants are waived (`dv/mutants/waived.txt`), both reset values that no

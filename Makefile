@@ -21,7 +21,7 @@ UNIT_TESTS :=
 -include formal/formal.mk
 
 .PHONY: all ci lint elab test unit model-test top-test reduced-test soak accuracy perf coverage formal mutants \
-	synth pnr synth-reduced gate gate-netlist gate-test gate-reset clean
+	synth synth-timing pnr synth-reduced gate gate-netlist gate-test gate-reset clean
 
 all: ci
 
@@ -81,6 +81,9 @@ mutants:
 
 synth:
 	$(MAKE) -C syn synth
+
+synth-timing:
+	$(MAKE) -C syn synth-timing
 
 pnr:
 	$(MAKE) -C syn pnr

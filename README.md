@@ -149,6 +149,8 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | RTL line coverage, top-level cases | ≥ 90% | 98.6% (2,932 of 2,975) | `make coverage` |
 | RTL branch coverage, top-level cases | ≥ 90% | 97.2% (1,127 of 1,159) | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants`, run unit by unit |
+| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 483.2 ps | `make synth` |
+| Full-size netlist: cells, area, RAM macros | none | 1,568,393 cells, 294,256 µm², 44 macros | `make synth` |
 
 The RTL output of every accuracy layer is compared byte for byte with the
 reference model by the testbench, and the model's output is compared with
@@ -166,6 +168,21 @@ unbounded. The same properties run as concurrent assertions in Verilator
 simulations of the formal harnesses. The test plan lists the request sizes
 that the proofs allow.
 
+`make synth` runs the OpenROAD flow's Yosys step on the full-size design and
+then times the netlist with OpenSTA (`syn/timing.tcl`) at 2,083 ps with the
+slow-corner libraries and `syn/constraints.sdc`. Paths from `rst_n` are left
+out, because synthesis leaves the reset net unbuffered. Every other net of more
+than 16 loads is timed a second time as a buffer tree of four loads per buffer,
+with a 10 fF load on its driver and 50 ps per tree level. On the RTL as it stood before the
+changes to the output path, the slice hazards and the lane-count sizing,
+both analyses give a worst slack of 483.2 ps, and no endpoint fails. The worst path runs through 33
+cells from the compute walker's layer number (`cur` in gw_seq_compute) through
+the plan select to the band's top row. That select has been registered since
+the run, so the next path, 504.9 ps in gw_seq_act, is expected to be the worst.
+`syn/timing_summary.py` prints these figures and fails when a section of the
+report is missing or the slack is negative.
+
+
 Gate level, on the netlist of `make synth-reduced`:
 
 | Check | Result | Target that measured it |
@@ -173,8 +190,8 @@ Gate level, on the netlist of `make synth-reduced`:
 | Reset from X in Icarus with the platform's cell models and behavioural RAM models, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | passed | `make gate-reset` |
 | One four-lane case (`reduced_conv3x3_c4`) on the netlist in Verilator | not completed, see the known issues | `make gate-test` |
 
-Not run yet: `make synth` (OpenROAD flow on ASAP7), the timing of the
-full-size design at 480 MHz, and placement and routing in `make pnr`.
+Not run yet: placement and routing in `make pnr`, and `make synth` on the
+RTL as it now stands.
 
 ## Known issues
 
@@ -221,12 +238,11 @@ yet built, or a weakness found by review. Failing cases are also listed in
   allow requests of at most two rows of 32 bytes. k-induction and PDR on the
   completion-order harness, with queue-content invariants added, stayed
   undecided in runs of 5 to 15 minutes.
-- `make synth` and the timing of the full-size design at 480 MHz have not
-  been run. The likely critical paths are the act store's bank arbitration
-  over 48 readers, the 48-way beat-issue decision, the DMA write packer's
-  rotate and the pool merge in gw_post.
-- The DMA W queue (32 beats) and gw_post's eight parameter groups (about
-  10,400 bits) are flops rather than RAMs.
+- `make synth` (2 hours on the shared machine) was last run before the
+  current output path, slice hazards, lane-count sizing and registered plan
+  select in the compute walker, so its figures describe that earlier RTL.
+  Its slack is measured before placement, with no wires and an estimate for
+  the buffering of high-fanout nets, so it is not a sign-off figure.
 - Two mutants are waived (`dv/mutants/waived.txt`), both reset values that no
   port can observe: the push-check done strobe and the accumulator store's
   tail flag. Three more are proved equivalent (`dv/mutants/equivalent.txt`),

@@ -262,7 +262,7 @@ class gw_tb_rand_layer;
     layout(out_layout, out_width, out_height, out_channels, out_row_pitch, out_ch_pitch);
   endfunction
 
-  // beats the array runs, a bound on simulation time
+  // array beats and memory words, a bound on simulation time
   function longint work();
     longint pixels = longint'(conv_height) * conv_width;
     longint beats = kernel == 2 ? (pixels + 3) / 4 * ((channels + 15) / 16) :

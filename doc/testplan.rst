@@ -259,13 +259,15 @@ testbench, runs on fixed seeds with assertions on, and is a make target.
        pooling, partial channel counts, buffer read-back
    * - ``unit-seq``
      - planner, segment fields, store addressing, hazard order, error and
-       abort sequencing, with the other units modelled. Tests 23 to 27 cover
+       abort sequencing, with the other units modelled. Tests 23 to 28 cover
        matched inputs: a planar concatenation with a slice reader across both
        producers, a row-interleaved concatenation with channels no producer
        writes, a contained slice beside a slice offset by 8 channels that must
        wait, a write error of the second producer while the reader waits on
-       it, and a producer slot reused while the reader holds a lookup naming
-       it
+       it, a producer slot reused while the reader holds a lookup naming it,
+       and a slice past a row-interleaved producer whose row pitch leaves no
+       room for the extra channels, which must wait, beside one past a dense
+       planar producer, which matches
 
 Formal proofs
 -------------

@@ -1241,6 +1241,31 @@ module tb_seq;
         descs.push_back(d);
         expect_early = 1;
       end
+
+      // a slice past the end of a row-interleaved producer whose row pitch leaves no room
+      // for the extra channels, so channels 32 to 47 alias the producer's next rows and
+      // the reader must wait for completion; then a slice past the end of a dense planar
+      // producer, which matches with the channel pitch exactly equal to the plane
+      28: begin
+        desc_t d;
+        d = make_desc(0, KERNEL_3X3, 16, 9, 8, 32, 0, 0, 4'b1111, 0);
+        d.out_base = 32'h0a00_0005;
+        d.out_row_pitch = 32'd512;
+        d.out_ch_pitch = 32'd16;
+        descs.push_back(d);
+        d = make_desc(1, KERNEL_1X1, 16, 9, 32, 16, 0, 0, 4'b0000, 0);
+        d.in_base = 32'h0a00_0005 + 16 * 16;
+        d.in_row_pitch = 32'd512;
+        d.in_ch_pitch = 32'd16;
+        descs.push_back(d);
+        d = make_desc(2, KERNEL_3X3, 16, 9, 8, 32, 0, 0, 4'b1111, 1);
+        d.out_base = 32'h0e00_0009;
+        descs.push_back(d);
+        d = make_desc(3, KERNEL_1X1, 16, 9, 32, 16, 0, 0, 4'b0000, 1);
+        d.in_base = 32'h0e00_0009 + 16 * 144;
+        descs.push_back(d);
+        expect_early_layer = 3;
+      end
       default: ;
     endcase
     while (exp_cause.size() < descs.size()) exp_cause.push_back(CAUSE_OK);

@@ -1,7 +1,8 @@
 ROOT ?= $(abspath .)
 
 SEQ_BUILD := $(ROOT)/build/seq/unit
-SEQ_TESTS ?= 0 2 3 4 9 10 11 12 13 14 15 16 20 21 22 23 24 25 26 27
+SEQ_BUILD_JOBS ?= 8
+SEQ_TESTS ?= 0 2 3 4 9 10 11 12 13 14 15 16 20 21 22 23 24 25 26 27 28
 
 SEQ_SOURCES := \
 	-F $(ROOT)/rtl/pkg/pkg.f \
@@ -18,7 +19,7 @@ UNIT_TESTS += unit-seq
 
 unit-seq:
 	mkdir -p $(SEQ_BUILD)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 8 \
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j $(SEQ_BUILD_JOBS) \
 	  --top-module tb_seq -Mdir $(SEQ_BUILD)/obj $(SEQ_SOURCES) -o tb_seq \
 	  > $(SEQ_BUILD)/build.log 2>&1 || (cat $(SEQ_BUILD)/build.log; exit 1)
 	set -e; for test in $(SEQ_TESTS); do \

@@ -66,8 +66,9 @@ Yices and ABC, eqy, and Python 3.11 with NumPy, onnx, onnxruntime and pytest
 which runs `lint`, `test`, `elab`, `coverage`, `formal` and `mutants`, up to
 `CI_JOBS` (default 4) of them at a time. The top-level cases of `test` run
 once, in the coverage build, and `make coverage` reports each case's result as
-well as the coverage. The other parts of `test` (`CI_TEST` in the Makefile) run
-on their own. `bash .ci/run` installs any missing system packages with apt and
+well as the coverage. The coverage run uses `COV_JOBS` simulations at a time,
+all cores by default, because it finishes last. The other parts of `test`
+(`CI_TEST` in the Makefile) run on their own. `bash .ci/run` installs any missing system packages with apt and
 the Python packages into `build/venv`, and then runs `make ci`. It uses nothing
 from the home folder.
 
@@ -147,9 +148,10 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Gap, two 1×1 14×14 layers of eight groups | ≤ 64 cycles | 0 | `make perf` (`perf_param_gap_1x1`) |
 | Gap, reader of a tensor written by two layers | ≤ 64 cycles | 0 | `make perf` (`perf_concat_gap`) |
 | Accuracy, 40 layers against onnxruntime float Conv, within 1 LSB | ≥ 99.5% | 100% (71,960 outputs) | `make accuracy` |
-| RTL line coverage, top-level cases | ≥ 90% | 98.6% (2,932 of 2,975) | `make coverage` |
-| RTL branch coverage, top-level cases | ≥ 90% | 97.2% (1,127 of 1,159) | `make coverage` |
-| Mutants | 30 rows, at most 2 waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants`, run unit by unit |
+| RTL line coverage, top-level cases | ≥ 90% | 98.8% (3,111 of 3,149) | `make coverage` |
+| RTL branch coverage, top-level cases | ≥ 90% | 97.2% (1,194 of 1,229) | `make coverage` |
+| Covergroup bins of the test plan | all declared bins | 118 of 118 | `make coverage` |
+| Mutants | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 483.2 ps | `make synth` |
 | Full-size netlist: cells, area, RAM macros | none | 1,568,393 cells, 294,256 µm², 44 macros | `make synth` |
 

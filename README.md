@@ -176,15 +176,15 @@ then times the netlist with OpenSTA (`syn/timing.tcl`) at 2,083 ps with the
 slow-corner libraries and `syn/constraints.sdc`. Paths from `rst_n` are left
 out, because synthesis leaves the reset net unbuffered. Every other net of more
 than 16 loads is timed a second time as a buffer tree of four loads per buffer,
-with a 10 fF load on its driver and 50 ps per tree level. On the RTL as it stood before the
-changes to the output path, the slice hazards and the lane-count sizing,
-both analyses give a worst slack of 483.2 ps, and no endpoint fails. The worst path runs through 33
-cells from the compute walker's layer number (`cur` in gw_seq_compute) through
-the plan select to the band's top row. That select has been registered since
-the run, so the next path, 504.9 ps in gw_seq_act, is expected to be the worst.
-`syn/timing_summary.py` prints these figures and fails when a section of the
-report is missing or the slack is negative.
-
+with a 10 fF load on its driver and 50 ps per tree level. On the RTL as it
+stood before the changes to the output path, the slice hazards and the
+lane-count sizing, both analyses give a worst slack of 483.2 ps, and no
+endpoint fails. The worst path runs through 33 cells from the compute walker's
+layer number (`cur` in gw_seq_compute) through the plan select to the band's
+top row. That select has been registered since the run, so the next path,
+504.9 ps in gw_seq_act, is expected to be the worst. `syn/timing_summary.py`
+prints these figures and fails when a section of the report is missing or the
+slack is negative.
 
 Gate level, on the netlist of `make synth-reduced`:
 
@@ -230,7 +230,11 @@ yet built, or a weakness found by review. Failing cases are also listed in
   array ends about one run set after the last read. In planar output the tail
   after the last beat is 1,120 cycles, the drain of the last 14-row slot plus
   one response latency. Starting the tiles after a layer's first with full
-  runs, and tapering the last runs of a layer, are the next steps.
+  runs, and tapering the last runs of a layer, are the next steps. The target
+  has been attempted four times (ramped output slots, AW ahead of W, the
+  output path above, and read runs of 8 and 18 rows or full first runs, which
+  either moved it by less than a point or broke the 64-cycle gap), so these
+  are the best figures that keep every other target.
 - Layers that write channel slices of one row-interleaved tensor have
   overlapping byte ranges, so the second writes only after the first
   completes. The reader of such a tensor still starts on the row watermarks.
@@ -248,8 +252,21 @@ yet built, or a weakness found by review. Failing cases are also listed in
   the buffering of high-fanout nets, so it is not a sign-off figure.
 - Two mutants are waived (`dv/mutants/waived.txt`), both reset values that no
   port can observe: the push-check done strobe and the accumulator store's
-  tail flag. Three more are proved equivalent (`dv/mutants/equivalent.txt`),
-  two with eqy and one, in the adder tree, with Yosys's equiv passes directly,
+  tail flag. Two more are proved equivalent (`dv/mutants/equivalent.txt`), one
+  with eqy and one, in the adder tree, with Yosys's equiv passes directly,
   because eqy's per-partition SAT did not finish on the 145-row tree within
-  eight minutes.
+  eight minutes. The file still names M29, whose row was dropped when its line
+  changed.
+- The DMA proofs tie the write request's `across` bit low, so reads of a
+  request across output buffer banks are checked only in simulation
+  (`make unit-dma` and the row-interleaved top-level cases).
+- Test gaps known from writing the tests: the random sequences put aborts and
+  resets only among independent layers, never inside a chain, and do not check
+  the saturation counts of failed or cancelled layers. No case pushes a
+  descriptor after an abort and checks its output byte for byte. The last
+  output slot's size is not swept in the sequencer unit test, and the
+  depthwise utilization cases run only with latency drawn from 50 to 300, not
+  at a fixed 300. The early-push test relies on the design reaching 16 reads
+  and 8 writes outstanding with a later layer's read first, which it did on
+  every seed tried, and fails with a message when it does not.
 

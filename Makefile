@@ -8,9 +8,6 @@ export TMPDIR ?= /tmp
 # make test run once, in the coverage build, which gives their results and the coverage
 # together, so CI takes only the other parts of test from CI_TEST.
 CI_JOBS ?= 4
-
-# the coverage run outlasts the other checks, so it takes every core once they finish
-COV_JOBS ?= $(shell nproc)
 CI_TEST := unit model-test reduced-test
 CI_CHECKS := mutants coverage formal $(CI_TEST) lint elab
 
@@ -77,7 +74,7 @@ perf:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --perf
 
 coverage:
-	$(PYTHON) dv/run_tests.py --jobs $(COV_JOBS) --coverage --accuracy
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --coverage --accuracy
 
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS)

@@ -66,9 +66,8 @@ Yices and ABC, eqy, and Python 3.11 with NumPy, onnx, onnxruntime and pytest
 which runs `lint`, `test`, `elab`, `coverage`, `formal` and `mutants`, up to
 `CI_JOBS` (default 4) of them at a time. The top-level cases of `test` run
 once, in the coverage build, and `make coverage` reports each case's result as
-well as the coverage. The coverage run uses `COV_JOBS` simulations at a time,
-all cores by default, because it finishes last. The other parts of `test`
-(`CI_TEST` in the Makefile) run on their own. `bash .ci/run` installs any missing system packages with apt and
+well as the coverage. The other parts of `test` (`CI_TEST` in the Makefile) run
+on their own. `bash .ci/run` installs any missing system packages with apt and
 the Python packages into `build/venv`, and then runs `make ci`. It uses nothing
 from the home folder.
 
@@ -238,6 +237,13 @@ yet built, or a weakness found by review. Failing cases are also listed in
 - Layers that write channel slices of one row-interleaved tensor have
   overlapping byte ranges, so the second writes only after the first
   completes. The reader of such a tensor still starts on the row watermarks.
+- `bash .ci/run` took 32 minutes 28 seconds on this 8-core machine with
+  nothing else running, against an aim of 30 minutes. The coverage build and
+  its 228 top-level cases are the longest check (1,933 s), and its
+  simulations run four at a time while the other checks finish. A second run
+  with the coverage build and simulations on all eight cores was slower (its
+  coverage build had not finished after 29 minutes), so that change was not
+  kept.
 - The formal proofs are bounded (11 and 12 steps for the DMA, 20 and 26 for
   completion order) except the 4 KiB rule. They reach one whole request of
   each kind and two queued layers, but not a full set of outstanding bursts or

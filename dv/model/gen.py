@@ -302,10 +302,11 @@ class Layer:
     notes: list = field(default_factory=list)
 
 
-def span_lines(directive, address, data):
+def span_lines(directive, address, data, prefix=""):
+    data = bytes(data)
     for start in range(0, len(data), MEM_LINE_BYTES):
         chunk = data[start : start + MEM_LINE_BYTES]
-        yield f"{directive} {address + start:x} {chunk.hex()}"
+        yield f"{directive} {prefix}{address + start:x} {chunk.hex()}"
 
 
 def write_input(memory, layer, tensor):
@@ -319,7 +320,7 @@ def count_ties(acc, records):
     for channel, record in enumerate(records):
         if record.shift == 0:
             continue
-        product = acc[channel] * record.scale()
+        product = np.asarray(acc[channel], dtype=np.int64) * record.scale()
         tie = (np.abs(product) & ((1 << record.shift) - 1)) == (1 << (record.shift - 1))
         positive += int((tie & (product > 0)).sum())
         negative += int((tie & (product < 0)).sum())
@@ -339,6 +340,7 @@ class Generator:
         self.failing_case = (
             "errors" in case
             or "abort_at" in case
+            or "abort_in_burst" in case
             or any(
                 "illegal" in layer.get("weights", {}) or "malformed" in layer.get("params", {})
                 for layer in case["layers"]
@@ -426,13 +428,28 @@ class Generator:
             size = extent(out_channels, rows, cols, desc.out_row_pitch, desc.out_ch_pitch)
             if "over_input_of" in out_spec:
                 desc.out_base = self.layers[out_spec["over_input_of"]].desc.in_base
+            elif "over_weights_of" in out_spec:
+                desc.out_base = self.layers[out_spec["over_weights_of"]].desc.wgt_base
+            elif "over_params_of" in out_spec:
+                desc.out_base = self.layers[out_spec["over_params_of"]].desc.param_base
+            elif "over_output_of" in out_spec:
+                other = self.layers[out_spec["over_output_of"]].desc
+                desc.out_row_pitch = other.out_row_pitch
+                desc.out_ch_pitch = other.out_ch_pitch
+                desc.out_base = other.out_base + out_spec.get("channel", 0) * other.out_ch_pitch
             else:
                 desc.out_base = self.allocator.take(size, out_spec)
 
         wgt_spec = spec.get("weights", {})
         param_spec = spec.get("params", {})
-        desc.wgt_base = self.allocator.take(desc.weight_bytes(), wgt_spec)
-        desc.param_base = self.allocator.take(desc.param_bytes(), param_spec)
+        if "from_output" in wgt_spec:
+            desc.wgt_base = self.layers[wgt_spec["from_output"]].desc.out_base
+        else:
+            desc.wgt_base = self.allocator.take(desc.weight_bytes(), wgt_spec)
+        if "from_output" in param_spec:
+            desc.param_base = self.layers[param_spec["from_output"]].desc.out_base
+        else:
+            desc.param_base = self.allocator.take(desc.param_bytes(), param_spec)
 
         layer.refused = model.check_push(desc)
         expected = spec.get("expect_refused", 0)
@@ -472,6 +489,13 @@ class Generator:
         pattern = wgt_spec.get("pattern", "random")
         if prebuilt is not None:
             codes = prebuilt.codes
+        elif "from_output" in wgt_spec:
+            # the blob is whatever the earlier layer wrote there
+            codes, legal = model.unpack_weights(
+                desc, self.scratch.read(desc.wgt_base, desc.weight_bytes())
+            )
+            if not legal:
+                raise ValueError(f"layer {index}: produced weight blob holds illegal codes")
         elif pattern == "cancel":
             codes = cancel_codes(rng, desc)
         elif pattern == "explicit":
@@ -491,6 +515,15 @@ class Generator:
         acc = model.accumulate(desc, tensor, model.codes_value(codes), zero_bias)
         if prebuilt is not None:
             records = prebuilt.records
+        elif "from_output" in param_spec:
+            table = self.scratch.read(desc.param_base, desc.param_bytes()).tobytes()
+            raw = [
+                table[channel * model.RECORD_BYTES : (channel + 1) * model.RECORD_BYTES]
+                for channel in range(out_channels)
+            ]
+            if any(model.record_malformed(record) for record in raw):
+                raise ValueError(f"layer {index}: produced parameter table is malformed")
+            records = [model.unpack_record(record) for record in raw]
         else:
             records = make_records(rng, param_spec, acc)
         table = bytearray(b"".join(record.pack() for record in records))
@@ -503,8 +536,10 @@ class Generator:
             table[start:end] = corrupt_record(table[start:end], malformed.get("fault", "bounds"))
 
         for memory in (self.initial, self.scratch):
-            memory.write(desc.wgt_base, bytes(blob))
-            memory.write(desc.param_base, bytes(table))
+            if "from_output" not in wgt_spec:
+                memory.write(desc.wgt_base, bytes(blob))
+            if "from_output" not in param_spec:
+                memory.write(desc.param_base, bytes(table))
 
         result = model.run_layer(desc, self.scratch)
         model.write_tensor(
@@ -596,28 +631,47 @@ class Generator:
 
     def generate(self):
         case = self.case
-        for index, spec in enumerate(case["layers"]):
+        first = case["layers"]
+        for index, spec in enumerate(first + case.get("after_idle", [])):
             self.layers.append(self.build_layer(index, dict(spec)))
+        groups = [self.layers[: len(first)], self.layers[len(first) :]]
 
         errors = [self.error_range(spec) for spec in case.get("errors", [])]
         abort_layer = None
         if "abort_at" in case:
             abort_layer = case.get("abort_layer", 0)
+        # an abort in a write burst can reach any layer of the first group
+        uncertain = "abort_in_burst" in case
+        if groups[1] and (self.failing_case or uncertain):
+            self.check_independent(groups)
 
         engine = model.Engine(self.initial.copy())
         completions = []
-        for layer in self.layers:
-            code = engine.push(layer.desc)
-            if code == model.CHECK_NO_SLOT:
-                # the testbench pops records and pushes again
-                completions.extend(engine.run(errors))
-                engine.records.clear()
+        expected = []
+        for number, group in enumerate(groups):
+            if not group:
+                continue
+            found = []
+            for layer in group:
                 code = engine.push(layer.desc)
-            if code != layer.refused:
-                raise ValueError(f"engine refused with {code}, checks gave {layer.refused}")
-            if code:
-                engine.clear_errors()
-        completions.extend(engine.run(errors, abort_layer))
+                if code == model.CHECK_NO_SLOT:
+                    # the testbench pops records and pushes again
+                    found.extend(engine.run(errors))
+                    engine.records.clear()
+                    code = engine.push(layer.desc)
+                if code != layer.refused:
+                    raise ValueError(f"engine refused with {code}, checks gave {layer.refused}")
+                if code:
+                    engine.clear_errors()
+            if number == 0 and uncertain:
+                found.extend(engine.run())
+                for completion in found:
+                    expected.append(self.abort_lines(engine, completion))
+            else:
+                found.extend(engine.run(errors, abort_layer if number == 0 else None))
+            completions.extend(found)
+            engine.records.clear()
+            engine.clear_errors()
 
         lines = [f"# {case.get('purpose', '')}"]
         for layer in self.layers:
@@ -629,8 +683,11 @@ class Generator:
         lines.append(f"wr_latency {wr_latency[0]} {wr_latency[1]}")
         lines.append(f"stall {case.get('stall', 0)}")
         limit = self.estimate_cycles()
-        if case.get("abort_at") is not None:
-            limit += case["abort_at"]
+        for key in ("abort_at", "abort_in_burst"):
+            if case.get(key) is not None:
+                limit += case[key]
+        if uncertain:
+            limit += 200_000
         lines.append(f"timeout {case.get('timeout', limit)}")
         for error in errors:
             lines.append(f"error {error.lo:x} {error.hi:x} {error.kind} {error.resp}")
@@ -638,28 +695,40 @@ class Generator:
         for address, data in self.initial.runs():
             lines.extend(span_lines("mem", address, data))
 
-        for layer in self.layers:
-            lines.append("desc " + " ".join(f"{word:x}" for word in layer.desc.words()))
-            if layer.refused:
-                lines.append(f"push_expect refused {layer.refused}")
-        if "abort_at" in case:
-            lines.append(f"abort_at {case['abort_at']}")
+        for number, group in enumerate(groups):
+            if number and group:
+                lines.append("wait_idle")
+            for layer in group:
+                lines.append("desc " + " ".join(f"{word:x}" for word in layer.desc.words()))
+                if layer.refused:
+                    lines.append(f"push_expect refused {layer.refused}")
+            if number == 0:
+                for key in ("abort_at", "abort_in_burst"):
+                    if key in case:
+                        lines.append(f"{key} {case[key]}")
 
-        written = {}
-        for completion in completions:
+        # a byte written by two layers must end with the later value
+        spans = []
+        overwritten = set()
+        for completion in completions[len(expected) :]:
             desc = completion.desc
             if completion.result is None:
                 for low, high in model.output_spans(desc):
                     lines.append(f"may_write {low:x} {high:x}")
                 continue
-            for low, high in model.output_spans(desc):
-                if any(model.overlaps((low, high), other) for other in written):
-                    raise ValueError("two layers write the same bytes")
-                written[(low, high)] = engine.memory.read(low, high - low + 1).tobytes()
-        for (low, _), data in sorted(written.items()):
-            lines.extend(span_lines("out", low, data))
+            for span in model.output_spans(desc):
+                overwritten.update(other for other in spans if model.overlaps(span, other))
+                spans.append(span)
+        for low, high in sorted(overwritten):
+            lines.append(f"may_write {low:x} {high:x}")
+        for low, high in merge_spans(spans):
+            lines.extend(span_lines("out", low, engine.memory.read(low, high - low + 1)))
+        for group_lines in expected:
+            lines.extend(group_lines[0])
 
-        for completion in completions:
+        for group_lines in expected:
+            lines.extend(group_lines[1])
+        for completion in completions[len(expected) :]:
             record = completion.record
             if len(record.causes) > 1:
                 raise ValueError(f"tag {record.tag:x} has several causes {record.causes}")
@@ -672,9 +741,39 @@ class Generator:
         for index, layer in enumerate(self.layers):
             if "util_min" in layer.spec:
                 lines.append(f"util_min {index} {layer.spec['util_min']}")
-        for first, second, limit in case.get("gap_max", []):
-            lines.append(f"gap_max {first} {second} {limit}")
+        for first_index, second_index, gap in case.get("gap_max", []):
+            lines.append(f"gap_max {first_index} {second_index} {gap}")
         return lines, completions
+
+    def abort_lines(self, engine, completion):
+        """Output and record lines of a layer that an abort may or may not reach."""
+        desc, record = completion.desc, completion.record
+        low, high = desc.output_range()
+        outputs = [f"may_write {low:x} {high:x}"]
+        for span_low, span_high in model.output_spans(desc):
+            data = engine.memory.read(span_low, span_high - span_low + 1)
+            outputs.extend(span_lines("out_ok", span_low, data, prefix=f"{record.tag:x} "))
+        return outputs, [f"record_abort {record.tag:x} {record.saturated}"]
+
+    def check_independent(self, groups):
+        """Layers after a failed group must not read what that group may have written."""
+        written = [layer.desc.output_range() for layer in groups[0] if not layer.refused]
+        for layer in groups[1]:
+            desc = layer.desc
+            reads = (desc.input_range(), desc.weight_range(), desc.param_range())
+            if any(model.overlaps(read, out) for read in reads for out in written):
+                raise ValueError(f"tag {desc.tag_value:x} reads the output of a failed group")
+
+
+def merge_spans(spans):
+    """Union of closed byte ranges that overlap, in address order."""
+    merged = []
+    for low, high in sorted(spans):
+        if merged and low <= merged[-1][1]:
+            merged[-1][1] = max(merged[-1][1], high)
+        else:
+            merged.append([low, high])
+    return [tuple(span) for span in merged]
 
 
 def generate(case, outdir):

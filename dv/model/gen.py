@@ -341,6 +341,7 @@ class Generator:
             "errors" in case
             or "abort_at" in case
             or "abort_in_burst" in case
+            or "reset_at" in case
             or any(
                 "illegal" in layer.get("weights", {}) or "malformed" in layer.get("params", {})
                 for layer in case["layers"]
@@ -439,6 +440,7 @@ class Generator:
                 desc.out_base = other.out_base + out_spec.get("channel", 0) * other.out_ch_pitch
             else:
                 desc.out_base = self.allocator.take(size, out_spec)
+            desc.out_base += out_spec.get("plus", 0)
 
         wgt_spec = spec.get("weights", {})
         param_spec = spec.get("params", {})
@@ -642,12 +644,15 @@ class Generator:
             abort_layer = case.get("abort_layer", 0)
         # an abort in a write burst can reach any layer of the first group
         uncertain = "abort_in_burst" in case
-        if groups[1] and (self.failing_case or uncertain):
+        lost = "reset_at" in case
+        if groups[1] and self.failing_case:
             self.check_independent(groups)
 
         engine = model.Engine(self.initial.copy())
         completions = []
+        # output and record lines of the first group when an abort or reset makes them uncertain
         expected = []
+        skip = 0
         for number, group in enumerate(groups):
             if not group:
                 continue
@@ -663,10 +668,19 @@ class Generator:
                     raise ValueError(f"engine refused with {code}, checks gave {layer.refused}")
                 if code:
                     engine.clear_errors()
+            if number == 0 and lost:
+                # a reset loses every layer of the group without a record
+                for layer in group:
+                    if not layer.refused:
+                        low, high = layer.desc.output_range()
+                        expected.append(([f"may_write {low:x} {high:x}"], []))
+                engine.pending = []
+                continue
             if number == 0 and uncertain:
                 found.extend(engine.run())
                 for completion in found:
                     expected.append(self.abort_lines(engine, completion))
+                skip = len(found)
             else:
                 found.extend(engine.run(errors, abort_layer if number == 0 else None))
             completions.extend(found)
@@ -683,7 +697,7 @@ class Generator:
         lines.append(f"wr_latency {wr_latency[0]} {wr_latency[1]}")
         lines.append(f"stall {case.get('stall', 0)}")
         limit = self.estimate_cycles()
-        for key in ("abort_at", "abort_in_burst"):
+        for key in ("abort_at", "abort_in_burst", "reset_at"):
             if case.get(key) is not None:
                 limit += case[key]
         if uncertain:
@@ -696,28 +710,30 @@ class Generator:
             lines.extend(span_lines("mem", address, data))
 
         for number, group in enumerate(groups):
-            if number and group:
+            if number and group and not lost:
                 lines.append("wait_idle")
             for layer in group:
                 lines.append("desc " + " ".join(f"{word:x}" for word in layer.desc.words()))
                 if layer.refused:
                     lines.append(f"push_expect refused {layer.refused}")
             if number == 0:
-                for key in ("abort_at", "abort_in_burst"):
+                for key in ("abort_at", "abort_in_burst", "reset_at"):
                     if key in case:
                         lines.append(f"{key} {case[key]}")
 
         # a byte written by two layers must end with the later value
         spans = []
         overwritten = set()
-        for completion in completions[len(expected) :]:
+        for completion in completions[skip:]:
             desc = completion.desc
             if completion.result is None:
                 for low, high in model.output_spans(desc):
                     lines.append(f"may_write {low:x} {high:x}")
                 continue
             for span in model.output_spans(desc):
-                overwritten.update(other for other in spans if model.overlaps(span, other))
+                for other in spans:
+                    if model.overlaps(span, other):
+                        overwritten.add((max(span[0], other[0]), min(span[1], other[1])))
                 spans.append(span)
         for low, high in sorted(overwritten):
             lines.append(f"may_write {low:x} {high:x}")
@@ -728,7 +744,7 @@ class Generator:
 
         for group_lines in expected:
             lines.extend(group_lines[1])
-        for completion in completions[len(expected) :]:
+        for completion in completions[skip:]:
             record = completion.record
             if len(record.causes) > 1:
                 raise ValueError(f"tag {record.tag:x} has several causes {record.causes}")

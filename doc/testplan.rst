@@ -37,7 +37,16 @@ table names only the cases that aim at a feature.
    * - Push checks 3 to 9 in check order
      - ``push_checks``, ``push_empty_output``, ``push_in_place``,
        ``dir_push_refusals``
-   * - Check 1 (error held or draining)
+   * - A descriptor that fails two checks is refused by the lower one,
+       ranges that only touch are accepted, and a partial depthwise group
+       counts a whole blob and 256 bytes of records
+     - ``push_check_order``
+   * - An input, output, weight blob or parameter table that ends on byte
+       0xFFFF_FFFF is accepted and runs
+     - ``push_top_input``, ``push_top_output``, ``push_top_weights``,
+       ``push_top_params``
+   * - Check 1 (error held or draining), ``ERR_LAYER`` and ``ERR_ADDR``
+       zero after an idle abort, two error bits cleared one at a time
      - ``dir_push_refusals``, ``abort_idle``
    * - Check 2 and the eight completion slots
      - ``dir_push_refusals``, ``conv3x3_queue_full``
@@ -47,22 +56,30 @@ table names only the cases that aim at a feature.
    * - Terms that cancel, rounding ties, shifts 0 and 31, saturation, clamps
      - ``conv3x3_cancel``, ``conv3x3_round_ties``, ``conv3x3_shift0``,
        ``conv3x3_shift31``, ``conv3x3_saturate``, ``conv3x3_clamp``
+   * - Ties next to -128 and 127, where the rounding direction decides the
+       saturation count
+     - ``conv3x3_tie_saturation``
+   * - Ties, cancelling terms and maximum-magnitude weights on the largest
+       input difference in depthwise and 1×1 layers
+     - ``ties_dw_1x1``, ``cancel_maxmag_dw_1x1``
    * - 1×1 layers, partial chunks, stride 2
      - ``conv1x1_basic``, ``conv1x1_cin1024``, ``conv1x1_stride2``,
        ``conv1x1_single_pass_groups``
    * - Depthwise layers and partial groups
      - ``dw_c5``, ``dw_c20``, ``dw_odd_width``, ``dw_single_pass_groups``,
+       ``dw_channel_counts`` (1, 49 and 1,000 channels), ``dw_c21_interleaved``,
        ``dir_flat``
    * - Stride 2 on odd widths with right padding
      - ``stride2_odd_right_pad``, ``stride2_dw_odd_right_pad``,
-       ``stride2_even_nopad``
+       ``stride2_even_nopad``, ``stride2_narrow_right_pad``
    * - Padding on small maps and the widest map
      - ``conv3x3_map1x1_pad``, ``conv3x3_width512``
    * - Pooling, odd last row and column dropped
      - ``pool_conv3x3``, ``pool_1x1``, ``pool_dw``, ``pool_stride2``
    * - Unaligned bases and pitches, interleaved layouts
      - ``conv3x3_unaligned_pitch``, ``conv3x3_unaligned_blob``,
-       ``conv3x3_interleaved``, ``dir_flat``
+       ``conv3x3_interleaved``, ``unaligned_pitch_modes`` (depthwise, 1×1,
+       stride 2, pitches below 16), ``dir_flat``
    * - Accumulator wrap on odd pixel counts
      - ``conv3x3_out7x7``, ``conv3x3_out10x5``
    * - Parameter hand-over at group changes of single-pass layers
@@ -80,12 +97,25 @@ table names only the cases that aim at a feature.
    * - Abort while idle, while computing and inside a write burst
      - ``abort_idle``, ``abort_write_burst``, ``abort_write_burst_late``,
        ``dir_abort_write``, ``dir_push_refusals``
+   * - Abort inside a write burst of a chained pair, and layers pushed after
+       the abort and checked byte for byte
+     - ``chain_abort_in_burst``, ``push_after_abort``
    * - Reset during traffic with the interconnect reset alongside
+     - ``dir_reset_mid``, ``chain_reset_mid``
+   * - No transfer taken in reset: the reset starts in the wait states of a
+       push, and the push access, a write to ``IRQ_ENABLE`` and random AXI
+       valids and readies are held through it
      - ``dir_reset_mid``
    * - Chained layers, reads that wait for acknowledged writes
      - ``conv3x3_chain``, ``conv3x3_chain_last_slot``, ``conv3x3_queue_full``
    * - Writes that wait for an older layer's reads
      - ``conv3x3_chain_pingpong``
+   * - A weight blob or parameter table that an earlier layer writes is read
+       after that layer completes
+     - ``hazard_weights_from_output``, ``hazard_params_from_output``
+   * - Writes over an earlier layer's last weight block and records wait for
+       its reads, and writes over its output wait for it to complete
+     - ``hazard_write_over_blob``, ``hazard_write_over_output``
    * - Inputs that are a 16-channel slice of an earlier output, or that two
        earlier layers write in channel halves
      - ``conv3x3_slice_input``, ``conv3x3_concat_input``,
@@ -140,6 +170,9 @@ runs only these cases.
      - depthwise 3×3, 56×56, 64 channels, output row-interleaved (channel
        pitch 56, row pitch 3,584)
      - utilization at least 0.80
+   * - ``perf_dw_56x56_rd300``
+     - depthwise 3×3, 56×56, 64 channels, every read latency 300 cycles
+     - a measurement at the worst latency of the range, checked against 0.80
    * - ``perf_back_to_back``
      - two independent 3×3 56×56 layers
      - gap at most 64 cycles

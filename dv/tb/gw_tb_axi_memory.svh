@@ -25,6 +25,7 @@ class gw_tb_axi_memory;
   bit [31:0] error_addresses[$];
   longint read_beats;
   longint write_beats;
+  bit reset_noise;
 
   function new(virtual gw_tb_axi_if axi, gw_tb_mem mem, gw_tb_rng random, gw_tb_plan test_plan,
                gw_tb_scoreboard scoreboard);
@@ -67,6 +68,19 @@ class gw_tb_axi_memory;
     vif.wready <= 1'b0;
     vif.rvalid <= 1'b0;
     vif.bvalid <= 1'b0;
+
+    // a bus that keeps offering transfers, which the block must not take while in reset
+    if (reset_noise) begin
+      vif.arready <= rng.coin();
+      vif.awready <= rng.coin();
+      vif.wready <= rng.coin();
+      vif.rvalid <= rng.coin();
+      vif.bvalid <= rng.coin();
+      vif.rdata <= {rng.next(), rng.next(), rng.next(), rng.next()};
+      vif.rresp <= 2'(rng.next());
+      vif.rlast <= rng.coin();
+      vif.bresp <= 2'(rng.next());
+    end
   endfunction
 
   function void accept_write_beat(bit [127:0] data, bit [15:0] strobe);

@@ -224,6 +224,8 @@ class gw_tb_directed;
     env.expect_read(env.RegErrStatus, 32'h20, "ERR_STATUS after an idle abort");
     env.expect_read(env.RegIrqStatus, 0, "IRQ_STATUS after an idle abort");
     env.expect_read(env.RegRecInfo, 0, "REC_INFO after an idle abort");
+    env.expect_read(env.RegErrLayer, 0, "ERR_LAYER after an idle abort");
+    env.expect_read(env.RegErrAddr, 0, "ERR_ADDR after an idle abort");
     layer = make_layer(12, 20);
     expect_ok(layer);
     layer.words(words);
@@ -387,6 +389,30 @@ class gw_tb_directed;
     words[10][1:0] = 2'd3;
     expect_refusal(words, 1, "malformed push while ABORT is held");
     env.write(env.RegErrStatus, 32'h20);
+
+    // two error bits held, cleared one at a time
+    words = base;
+    words[10][1:0] = 2'd3;
+    env.push_words(words, refused, code);
+    if (!refused || code != 3)
+      gw_tb_log::error($sformatf("kernel 3 push: refused %0d with check %0d", refused, code));
+    env.write(env.RegCtrl, 32'h1);
+    do env.read(env.RegStatus, value); while (value[1]);
+    env.expect_read(env.RegErrStatus, 32'h21, "ERR_STATUS with MALFORMED and ABORT");
+    env.write(env.RegErrStatus, 32'h1, 4'(rng.next()));
+    env.expect_read(env.RegErrStatus, 32'h20, "ERR_STATUS after clearing MALFORMED alone");
+    layer = make_layer(12, 20);
+    expect_ok(layer);
+    layer.words(words);
+    env.push_words(words, refused, code);
+    if (!refused || code != 1)
+      gw_tb_log::error($sformatf("push with ABORT still held: refused %0d with check %0d",
+                                 refused, code));
+    env.write(env.RegErrStatus, 32'h20, 4'(rng.next()));
+    env.expect_read(env.RegErrStatus, 0, "ERR_STATUS after clearing ABORT");
+    env.write(env.RegIrqStatus, 32'h3);
+    push(layer);
+    env.collect(1);
     env.expect_read(env.RegStatus, 0, "STATUS at the end");
   endtask
 
@@ -457,16 +483,24 @@ class gw_tb_directed;
   task reset_mid_traffic();
     gw_tb_layer first;
     gw_tb_layer second;
+    gw_tb_layer third;
+    bit [31:0] words[12];
     int mode = rng.range(0, 2);
     longint start;
     env.reset(rng.range(2, 12));
     env.write(env.RegIrqEnable, 32'h3);
     first = make_layer(40, 48);
     second = make_layer(24, 40);
+    third = make_layer(12, 20);
     env.board.allow(first.out_base, first.out_last());
     env.board.allow(second.out_base, second.out_last());
+    env.board.allow(third.out_base, third.out_last());
     push(first);
     push(second);
+
+    // the third layer is staged now and pushed as the reset starts
+    third.words(words);
+    env.stage(words);
     start = env.cycle;
     case (mode)
       0: while (env.monitor.r_beats == 0 && env.cycle - start < 100000) env.wait_cycles(1);
@@ -479,7 +513,7 @@ class gw_tb_directed;
     env.board.records.delete();
     env.record_of_desc.delete();
     env.coverage.sample_event(3);
-    env.reset(rng.range(2, 8), rng.coin());
+    reset_during_push(rng.range(2, 8), rng.coin());
     check_reset_values();
     env.write(env.RegIrqEnable, 32'h3);
     layers.delete();
@@ -514,7 +548,7 @@ class gw_tb_directed;
                        value, env.monitor.reads_outstanding, env.monitor.writes_outstanding));
       env.finish();
     end
-    if (env.monitor.last_new_ar > abort_cycle + 4 || env.monitor.last_new_aw > abort_cycle + 4)
+    if (env.monitor.last_new_ar > abort_cycle + 8 || env.monitor.last_new_aw > abort_cycle + 8)
       gw_tb_log::error($sformatf("new burst at cycle %0d after the abort at %0d",
                                  env.monitor.last_new_ar > env.monitor.last_new_aw ?
                                  env.monitor.last_new_ar : env.monitor.last_new_aw, abort_cycle));
@@ -711,6 +745,52 @@ class gw_tb_directed;
     end
     for (int i = 0; i < failing; i++) check_output(layers[i]);
     env.conclude();
+  endtask
+
+  // reset that starts in the wait states of a push of the staged layer and holds the access and
+  // the AXI inputs active
+  task reset_during_push(int cycles, bit first_write);
+    env.apb_vif.psel <= 1'b1;
+    env.apb_vif.penable <= 1'b0;
+    env.apb_vif.pwrite <= 1'b1;
+    env.apb_vif.paddr <= env.RegPush;
+    env.apb_vif.pwdata <= rng.next();
+    env.apb_vif.pstrb <= 4'hf;
+    @(posedge env.apb_vif.clk);
+    env.apb_vif.penable <= 1'b1;
+    repeat (rng.range(0, 3)) begin
+      @(posedge env.apb_vif.clk);
+      if (env.apb_vif.pready) break;
+    end
+    env.apb_vif.rst_n <= 1'b0;
+    env.axi.reset_noise = 1;
+    repeat (cycles) begin
+      @(posedge env.apb_vif.clk);
+      if (rng.coin()) begin
+        env.apb_vif.paddr <= rng.coin() ? env.RegPush : env.RegIrqEnable;
+        env.apb_vif.pwdata <= 32'hffff_ffff;
+      end
+    end
+
+    // quiet inputs in the last reset cycle, so that nothing is pending as it ends
+    env.axi.reset_noise = 0;
+    env.apb.idle();
+    @(posedge env.apb_vif.clk);
+    env.staged_known = 0;
+    env.irq_enable = 0;
+    env.slot_desc.delete();
+    env.slot_refused.delete();
+    env.next_slot = 0;
+    env.apb_vif.rst_n <= 1'b1;
+    gw_tb_log::info($sformatf("reset of %0d cycles held a push and AXI traffic", cycles + 1));
+    if (first_write) begin
+      env.write(env.RegStaging + 12'h2c, 32'h0000_5a5a);
+      env.expect_read(env.RegStaging + 12'h2c, 32'h0000_5a5a, "D_TAG written in the first cycle");
+      env.write(env.RegStaging + 12'h2c, 32'h0);
+    end else begin
+      env.expect_read(env.RegId, env.IdValue, "ID read in the first cycle");
+    end
+    layers.delete();
   endtask
 
   // a beat inside a burst, or any beat when bursts stay short

@@ -86,9 +86,12 @@ table names only the cases that aim at a feature.
      - ``conv3x3_single_pass_groups``, ``conv1x1_single_pass_groups``,
        ``dw_single_pass_groups``
    * - Illegal weight codes, including positions past C
-     - ``err_weight_code_next``, ``err_weight_code_padding``, ``dir_flat``
+     - ``err_weight_code_next``, ``err_weight_code_padding``, ``dir_flat``,
+       ``wcode_illegal_kinds`` (exponents 5 and 7, also with magnitude 0,
+       magnitudes 2 and 4, reserved bit, a depthwise lane past C)
    * - Malformed parameter records
-     - ``err_param_malformed``, ``err_param_bounds``, ``dir_flat``
+     - ``err_param_malformed``, ``err_param_bounds``, ``dir_flat``,
+       ``record_fault_kinds`` (every malformed field, one layer each)
    * - SLVERR and DECERR on reads and writes, ``ERR_ADDR``
      - ``err_slverr_read``, ``err_slverr_weights``, ``err_slverr_last_write``,
        ``err_decerr_read_next``, ``err_decerr_last_write``, ``dir_flat``
@@ -143,7 +146,8 @@ table names only the cases that aim at a feature.
      - ``accuracy/acc01`` to ``acc40`` (``dv/run_tests.py --accuracy``)
    * - The reduced build of four lanes: groups of four, 288-byte and 72-byte
        blocks, 64-byte parameter groups, checks 4, 5 and 9, every kernel,
-       stride 2, pooling, errors and abort
+       stride 2, pooling, errors and abort, inputs matched at a channel
+       offset of 4 and 8
      - ``reduced/reduced_*``, run only against the reduced build
 
 Performance targets

@@ -633,10 +633,17 @@ class Generator:
 
     def generate(self):
         case = self.case
-        first = case["layers"]
-        for index, spec in enumerate(first + case.get("after_idle", [])):
-            self.layers.append(self.build_layer(index, dict(spec)))
-        groups = [self.layers[: len(first)], self.layers[len(first) :]]
+        # layers pushed after a wait for idle, one group or a list of groups
+        later = case.get("after_idle", [])
+        if later and isinstance(later[0], dict):
+            later = [later]
+        specs = [case["layers"]] + later
+        groups = []
+        for group in specs:
+            start = len(self.layers)
+            for spec in group:
+                self.layers.append(self.build_layer(len(self.layers), dict(spec)))
+            groups.append(self.layers[start:])
 
         errors = [self.error_range(spec) for spec in case.get("errors", [])]
         abort_layer = None
@@ -645,7 +652,7 @@ class Generator:
         # an abort in a write burst can reach any layer of the first group
         uncertain = "abort_in_burst" in case
         lost = "reset_at" in case
-        if groups[1] and self.failing_case:
+        if len(groups) > 1 and self.failing_case:
             self.check_independent(groups)
 
         engine = model.Engine(self.initial.copy())
@@ -773,12 +780,14 @@ class Generator:
 
     def check_independent(self, groups):
         """Layers after a failed group must not read what that group may have written."""
-        written = [layer.desc.output_range() for layer in groups[0] if not layer.refused]
-        for layer in groups[1]:
-            desc = layer.desc
-            reads = (desc.input_range(), desc.weight_range(), desc.param_range())
-            if any(model.overlaps(read, out) for read in reads for out in written):
-                raise ValueError(f"tag {desc.tag_value:x} reads the output of a failed group")
+        written = []
+        for group in groups:
+            for layer in group:
+                desc = layer.desc
+                reads = (desc.input_range(), desc.weight_range(), desc.param_range())
+                if any(model.overlaps(read, out) for read in reads for out in written):
+                    raise ValueError(f"tag {desc.tag_value:x} reads the output of an earlier group")
+            written.extend(layer.desc.output_range() for layer in group if not layer.refused)
 
 
 def merge_spans(spans):

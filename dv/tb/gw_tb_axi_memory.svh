@@ -2,6 +2,7 @@ class gw_tb_burst;
   bit [31:0] address;
   int beats;
   int done;
+  bit is_write;
   bit [1:0] resp;
   longint ready;
   bit [127:0] data[$];
@@ -26,6 +27,16 @@ class gw_tb_axi_memory;
   longint read_beats;
   longint write_beats;
   bit reset_noise;
+
+  // bursts and strobed beats that start more than eight cycles after the first error response
+  longint error_cycle;
+  longint now;
+  gw_tb_burst late_bursts[$];
+  bit [31:0] late_strobed[$];
+  bit previous_arvalid;
+  bit previous_arready;
+  bit previous_awvalid;
+  bit previous_awready;
 
   function new(virtual gw_tb_axi_if axi, gw_tb_mem mem, gw_tb_rng random, gw_tb_plan test_plan,
                gw_tb_scoreboard scoreboard);
@@ -63,6 +74,11 @@ class gw_tb_axi_memory;
     early_strobe.delete();
     rvalid = 0;
     bvalid = 0;
+    error_cycle = 0;
+    late_bursts.delete();
+    late_strobed.delete();
+    previous_arvalid = 0;
+    previous_awvalid = 0;
     vif.arready <= 1'b0;
     vif.awready <= 1'b0;
     vif.wready <= 1'b0;
@@ -87,6 +103,7 @@ class gw_tb_axi_memory;
     gw_tb_burst burst = writes[0];
     bit [31:0] address = burst.address + 32'(16 * burst.done);
     board.write_beat(address, data, strobe);
+    if (error_cycle != 0 && now > error_cycle + 8 && strobe != 0) late_strobed.push_back(address);
     burst.data.push_back(data);
     burst.strobe.push_back(strobe);
     burst.done++;
@@ -97,11 +114,38 @@ class gw_tb_axi_memory;
     end
   endfunction
 
+  function bit after_error(longint cycle);
+    return error_cycle != 0 && cycle > error_cycle + 8;
+  endfunction
+
+  function void note_new_bursts(longint cycle);
+    gw_tb_burst burst;
+    if (vif.arvalid && !(previous_arvalid && !previous_arready) && after_error(cycle)) begin
+      burst = new();
+      burst.address = vif.araddr;
+      burst.beats = int'(vif.arlen) + 1;
+      late_bursts.push_back(burst);
+    end
+    if (vif.awvalid && !(previous_awvalid && !previous_awready) && after_error(cycle)) begin
+      burst = new();
+      burst.address = vif.awaddr;
+      burst.beats = int'(vif.awlen) + 1;
+      burst.is_write = 1;
+      late_bursts.push_back(burst);
+    end
+    previous_arvalid = vif.arvalid;
+    previous_arready = vif.arready;
+    previous_awvalid = vif.awvalid;
+    previous_awready = vif.awready;
+  endfunction
+
   function void step(longint cycle);
     if (!vif.rst_n) begin
       reset();
       return;
     end
+    now = cycle;
+    note_new_bursts(cycle);
 
     // read address
     if (vif.arvalid && vif.arready) begin
@@ -133,6 +177,7 @@ class gw_tb_axi_memory;
 
     // read data, in order, sampled from memory as each beat is sent
     if (rvalid && vif.rready) begin
+      if (reads[0].resp != 2'b00 && error_cycle == 0) error_cycle = cycle;
       reads[0].done++;
       read_beats++;
       if (reads[0].done == reads[0].beats) void'(reads.pop_front());
@@ -155,6 +200,7 @@ class gw_tb_axi_memory;
     // write response, which makes the burst's data visible
     if (bvalid && vif.bready) begin
       gw_tb_burst burst = responses.pop_front();
+      if (burst.resp != 2'b00 && error_cycle == 0) error_cycle = cycle;
       if (burst.resp == 2'b00)
         foreach (burst.data[i])
           memory.write_word(burst.address + 32'(16 * i), burst.data[i], burst.strobe[i]);

@@ -442,12 +442,54 @@ class gw_tb_directed;
     foreach (layers[i]) push(layers[i]);
     if (failing >= 0) begin
       env.wait_idle();
+      if (cause >= 3) check_quiet_after_error(failing);
       layer = make_layer(24, 40);
       expect_ok(layer);
       push(layer);
     end
     env.conclude();
   endtask
+
+  function bit touches(bit [31:0] address, int beats, bit [31:0] low, bit [31:0] high);
+    return longint'(address) + 16 * beats - 1 >= longint'(low) && address <= high;
+  endfunction
+
+  // from eight cycles after the first error response the failing and later layers start no
+  // burst and strobe no byte
+  function void check_quiet_after_error(int failing);
+    gw_tb_axi_memory axi = env.axi;
+    if (axi.error_cycle == 0) begin
+      gw_tb_log::error("no error response was handshaken");
+      return;
+    end
+    for (int i = failing; i < layers.size(); i++) begin
+      gw_tb_layer layer = layers[i];
+      foreach (axi.late_bursts[j]) begin
+        gw_tb_burst burst = axi.late_bursts[j];
+        bit hit;
+        if (burst.is_write) begin
+          hit = touches(burst.address, burst.beats, layer.out_base, layer.out_last());
+        end else begin
+          hit = touches(burst.address, burst.beats, layer.in_base, layer.in_last()) ||
+              touches(burst.address, burst.beats, layer.wgt_base,
+                      layer.wgt_base + 32'(layer.wgt_bytes() - 1)) ||
+              touches(burst.address, burst.beats, layer.param_base,
+                      layer.param_base + 32'(layer.param_bytes() - 1));
+        end
+        if (hit)
+          gw_tb_log::error($sformatf("%s burst at %08h of layer %04h started more than eight %s",
+                                     burst.is_write ? "write" : "read", burst.address, layer.tag,
+                                     "cycles after the first error response"));
+      end
+      foreach (axi.late_strobed[j])
+        if (touches(axi.late_strobed[j], 1, layer.out_base, layer.out_last()))
+          gw_tb_log::error($sformatf("strobed write beat at %08h of layer %04h after the error",
+                                     axi.late_strobed[j], layer.tag));
+    end
+    gw_tb_log::info($sformatf("first error response at cycle %0d, %0d bursts and %0d strobed %s",
+                              axi.error_cycle, axi.late_bursts.size(), axi.late_strobed.size(),
+                              "beats later"));
+  endfunction
 
   function void plant_bus_error(gw_tb_layer layer, int cause);
     gw_tb_error_range_t range;

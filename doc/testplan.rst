@@ -117,8 +117,14 @@ table names only the cases that aim at a feature.
        after that layer completes
      - ``hazard_weights_from_output``, ``hazard_params_from_output``
    * - Writes over an earlier layer's last weight block and records wait for
-       its reads, and writes over its output wait for it to complete
-     - ``hazard_write_over_blob``, ``hazard_write_over_output``
+       its reads, and writes over its output wait for it to complete, also
+       when a matched reader follows
+     - ``hazard_write_over_blob``, ``hazard_write_over_output``,
+       ``hazard_two_writers_reader``
+   * - No new burst and no strobed byte of the failing or a later layer from
+       eight cycles after the first error response
+     - ``dir_flat`` (seeds with a bus error), ``dir_abort_write`` (after an
+       abort)
    * - Inputs that are a 16-channel slice of an earlier output, or that two
        earlier layers write in channel halves
      - ``conv3x3_slice_input``, ``conv3x3_concat_input``,
@@ -134,6 +140,10 @@ table names only the cases that aim at a feature.
        ``dir_flat`` (random enables)
    * - AXI protocol, outstanding limits, 4 KiB rule, W after AW
      - every case
+   * - No AR or AW handshake waits for an R or W handshake, against a
+       subordinate that takes an address only while its response channel is
+       free and data only for an accepted address (``+dependent_ready``)
+     - ``axi_dependent_ready``
    * - No output byte written twice, no byte outside the outputs written
      - every case
    * - Constrained-random layers and sequences: every descriptor field,

@@ -48,6 +48,7 @@ class Case:
     perf: bool = False
     stim: Path = None
     layers: int = 0
+    plusargs: list = field(default_factory=list)
 
 
 @dataclass
@@ -83,7 +84,8 @@ def load_cases(include_accuracy, soak=0, layers=RANDOM_LAYERS):
             "util_min" in text or "gap_max" in text
         )
         seed = spec.get("seed", name_seed(name)) if isinstance(spec, dict) else name_seed(name)
-        cases.append(Case(name=name, seed=int(seed), path=path, perf=perf))
+        plusargs = [f"+{item}" for item in spec.get("plusargs", [])] if isinstance(spec, dict) else []
+        cases.append(Case(name=name, seed=int(seed), path=path, perf=perf, plusargs=plusargs))
     for test, seeds in DIRECTED.items():
         for seed in seeds:
             cases.append(Case(name=f"dir_{test}_s{seed}", seed=seed, directed=test))
@@ -268,6 +270,7 @@ def run_case(case, build_dir, timeout, coverage):
                 result.reason = "generator wrote no stimulus file"
                 return result
         arguments.append(f"+stim={stim}")
+    arguments += case.plusargs
     arguments += ["+verilator+rand+reset+2", f"+verilator+seed+{case.seed % 0x7FFF_FFFF + 1}"]
     if coverage:
         arguments.append(f"+verilator+coverage+file+{outdir / 'coverage.dat'}")

@@ -27,6 +27,7 @@ class gw_tb_axi_memory;
   longint read_beats;
   longint write_beats;
   bit reset_noise;
+  bit dependent_ready;
 
   // bursts and strobed beats that start more than eight cycles after the first error response
   longint error_cycle;
@@ -45,6 +46,7 @@ class gw_tb_axi_memory;
     rng = random;
     plan = test_plan;
     board = scoreboard;
+    dependent_ready = $test$plusargs("dependent_ready");
   endfunction
 
   function bit [1:0] response(bit [31:0] address, int beats, bit is_read);
@@ -140,6 +142,9 @@ class gw_tb_axi_memory;
   endfunction
 
   function void step(longint cycle);
+    bit arready;
+    bit awready;
+    bit wready;
     if (!vif.rst_n) begin
       reset();
       return;
@@ -216,8 +221,19 @@ class gw_tb_axi_memory;
     vif.bid <= 4'h0;
 
     // address and data readies
-    vif.arready <= !rng.percent(plan.stall);
-    vif.awready <= !rng.percent(plan.stall);
-    vif.wready <= !rng.percent(plan.stall);
+    arready = !rng.percent(plan.stall);
+    awready = !rng.percent(plan.stall);
+    wready = !rng.percent(plan.stall);
+
+    // a subordinate that takes an address only while its response channel is free, and data
+    // only for an address it already holds
+    if (dependent_ready) begin
+      arready &= !rvalid;
+      awready &= !bvalid;
+      wready &= writes.size() > 0;
+    end
+    vif.arready <= arready;
+    vif.awready <= awready;
+    vif.wready <= wready;
   endfunction
 endclass

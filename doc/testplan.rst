@@ -144,6 +144,9 @@ table names only the cases that aim at a feature.
        subordinate that takes an address only while its response channel is
        free and data only for an accepted address (``+dependent_ready``)
      - ``axi_dependent_ready``
+   * - Reads touch only 16-byte words that hold a byte of an input, weight
+       blob or parameter table (``+read_words_check``)
+     - ``read_words_only``
    * - No output byte written twice, no byte outside the outputs written
      - every case
    * - Constrained-random layers and sequences: every descriptor field,

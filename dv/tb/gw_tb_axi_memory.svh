@@ -28,6 +28,9 @@ class gw_tb_axi_memory;
   longint write_beats;
   bit reset_noise;
   bit dependent_ready;
+  bit read_words_check;
+  bit readable[bit [27:0]];
+  int unreadable;
 
   // bursts and strobed beats that start more than eight cycles after the first error response
   longint error_cycle;
@@ -47,6 +50,54 @@ class gw_tb_axi_memory;
     plan = test_plan;
     board = scoreboard;
     dependent_ready = $test$plusargs("dependent_ready");
+    read_words_check = $test$plusargs("read_words_check");
+  endfunction
+
+  function void mark_words(longint first, longint last);
+    for (longint word = first >> 4; word <= last >> 4; word++) readable[28'(word)] = 1;
+  endfunction
+
+  // words that hold a byte of some descriptor's input, weight blob or parameter table
+  function void collect_readable();
+    foreach (plan.actions[i]) begin
+      bit [31:0] words[12];
+      int width;
+      int height;
+      int channels;
+      int out_channels;
+      int kernel;
+      longint groups;
+      longint chunks;
+      if (plan.actions[i].kind != ACT_DESC) continue;
+      words = plan.actions[i].words;
+      width = int'(words[8][9:0]);
+      height = int'(words[8][25:16]);
+      channels = int'(words[9][10:0]);
+      out_channels = int'(words[9][26:16]);
+      kernel = int'(words[10][1:0]);
+      for (int c = 0; c < channels; c++)
+        for (int y = 0; y < height; y++) begin
+          longint start = longint'(words[0]) + longint'(c) * words[5] + longint'(y) * words[4];
+          if (width > 0) mark_words(start, start + width - 1);
+        end
+      groups = kernel == 2 ? (channels + 15) / 16 : out_channels / 16;
+      chunks = kernel == 0 ? (channels + 3) / 4 : kernel == 1 ? (channels + 35) / 36 : 1;
+      if (groups > 0) begin
+        mark_words(words[2], longint'(words[2]) + groups * chunks * (kernel == 2 ? 288 : 1152) - 1);
+        mark_words(words[3], longint'(words[3]) + groups * 256 - 1);
+      end
+    end
+    gw_tb_log::info($sformatf("reads checked against %0d readable words", readable.size()));
+  endfunction
+
+  function void check_read_words(bit [31:0] address, int beats);
+    if (readable.size() == 0) collect_readable();
+    for (int beat = 0; beat < beats; beat++) begin
+      bit [31:0] word = address + 32'(16 * beat);
+      if (!readable.exists(word[31:4]) && unreadable++ < 4)
+        gw_tb_log::error($sformatf("read of word %08h, which holds no byte of any input, %s",
+                                   word, "weight blob or parameter table"));
+    end
   endfunction
 
   function bit [1:0] response(bit [31:0] address, int beats, bit is_read);
@@ -159,6 +210,7 @@ class gw_tb_axi_memory;
       burst.beats = int'(vif.arlen) + 1;
       burst.resp = response(burst.address, burst.beats, 1);
       burst.ready = cycle + longint'(rng.range(plan.rd_latency_min, plan.rd_latency_max));
+      if (read_words_check) check_read_words(burst.address, burst.beats);
       reads.push_back(burst);
     end
 

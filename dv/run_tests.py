@@ -83,8 +83,10 @@ def load_cases(include_accuracy, soak=0, layers=RANDOM_LAYERS):
         perf = bool(spec.get("perf")) or name.startswith("perf") or (
             "util_min" in text or "gap_max" in text
         )
-        seed = spec.get("seed", name_seed(name)) if isinstance(spec, dict) else name_seed(name)
-        plusargs = [f"+{item}" for item in spec.get("plusargs", [])] if isinstance(spec, dict) else []
+        if not isinstance(spec, dict):
+            spec = {}
+        seed = spec.get("seed", name_seed(name))
+        plusargs = [f"+{item}" for item in spec.get("plusargs", [])]
         cases.append(Case(name=name, seed=int(seed), path=path, perf=perf, plusargs=plusargs))
     for test, seeds in DIRECTED.items():
         for seed in seeds:

@@ -73,7 +73,8 @@ table names only the cases that aim at a feature.
      - ``stride2_odd_right_pad``, ``stride2_dw_odd_right_pad``,
        ``stride2_even_nopad``, ``stride2_narrow_right_pad``
    * - Padding on small maps and the widest map
-     - ``conv3x3_map1x1_pad``, ``conv3x3_width512``
+     - ``conv3x3_map1x1_pad``, ``conv3x3_width512``, ``map_extremes``
+       (512 wide in depthwise and 1×1, 511 wide at stride 2, 512 tall)
    * - Pooling, odd last row and column dropped
      - ``pool_conv3x3``, ``pool_1x1``, ``pool_dw``, ``pool_stride2``
    * - Unaligned bases and pitches, interleaved layouts
@@ -96,7 +97,9 @@ table names only the cases that aim at a feature.
      - ``err_slverr_read``, ``err_slverr_weights``, ``err_slverr_last_write``,
        ``err_decerr_read_next``, ``err_decerr_last_write``, ``dir_flat``
    * - Error charged to the oldest failing layer, later layers cancelled
-     - ``err_oldest_wins``, ``err_weight_code_next``, ``dir_flat``
+     - ``err_oldest_wins``, ``err_weight_code_next``, ``dir_flat``,
+       ``oldest_abort_over_younger_error`` (an abort of the oldest layer after
+       a younger layer's illegal code)
    * - Abort while idle, while computing and inside a write burst
      - ``abort_idle``, ``abort_write_burst``, ``abort_write_burst_late``,
        ``dir_abort_write``, ``dir_push_refusals``

@@ -24,7 +24,7 @@ table says decimal. Lines starting with ``#`` are comments.
      - Seed of the memory model's random choices (decimal).
    * - ``rd_latency MIN MAX``
      - Read latency per burst, drawn uniformly, in cycles (decimal). Data
-       returns in order.
+       returns in order. Equal bounds give a fixed latency.
    * - ``wr_latency MIN MAX``
      - Write-response latency per burst (decimal).
    * - ``stall P``
@@ -148,6 +148,13 @@ it does not change between runs or seeds. When ``rst_n`` is low, the memory
 model drops every transaction in flight, including writes not yet answered,
 and keeps the memory content.
 
+Two plusargs of the memory model tighten its checks, and a case selects them
+with its ``plusargs`` key. ``+dependent_ready`` makes the model take AR only
+while no R beat waits, AW only while no B response waits, and W only for an
+accepted AW, so a block that held an address handshake on a data or response
+handshake would hang. ``+read_words_check`` fails a read of any 16-byte word
+that holds no byte of a pushed layer's input, weight blob or parameter table.
+
 Directed tests
 --------------
 
@@ -174,13 +181,20 @@ partial depthwise group are random bytes.
      - Check 1 after an abort with nothing in flight, check 2 with eight slots
        taken (also for a malformed descriptor), every malformed check 3 to 9
        on a fixed legal descriptor, and check 1 ahead of a malformed one.
+       After the idle abort ``ERR_LAYER`` and ``ERR_ADDR`` must read zero.
+       ``MALFORMED`` and ``ABORT`` are then held together and cleared one at
+       a time, with check 1 in between.
    * - ``reset_mid``
      - Two layers pushed, reset during reads, inside a write burst or at a
        random time, an access in the first cycle after reset, reset values,
-       then a new layer that must complete correctly.
+       then a new layer that must complete correctly. The reset starts in the
+       wait states of the push of a third staged layer. That access, writes to
+       ``IRQ_ENABLE`` and ``PUSH``, and random AXI valids, readies and payloads
+       are held through the reset and go quiet only in its last cycle, so a
+       transfer taken in reset fails the test.
    * - ``abort_write``
      - Two layers pushed and an abort inside a write burst. No new burst may
-       start more than four cycles after the abort completes. The records,
+       start more than eight cycles after the abort completes. The records,
        ``ERR_STATUS``, ``ERR_LAYER`` and the drain are checked, and a new
        layer runs after the error is cleared.
    * - ``push_after_error``
@@ -196,7 +210,11 @@ partial depthwise group are random bytes.
      - Random layers back to back (``+layers=N``, 5 by default). Most seeds
        plant one fault in one layer (illegal weight code, malformed record,
        SLVERR or DECERR on one of its tensors), expect the later layers to be
-       cancelled, and run one more layer after the error is cleared.
+       cancelled, and run one more layer after the error is cleared. On
+       seeds with SLVERR or DECERR, no burst that touches the failing or a
+       later layer's ranges may start, and no strobed beat may land in their
+       outputs, more than eight cycles after the first error response is
+       taken.
 
 Random layers
 -------------

@@ -6,7 +6,7 @@ FORMAL_JOBS ?= 6
 SIM_CYCLES ?= 50000
 export TMPDIR := /tmp
 
-DMA_TASKS := read read_squash write write_squash ar_page read_reach write_reach
+DMA_TASKS := read read_squash write write_squash ar_page read_reach write_reach across_reach
 CSR_TASKS := order registers reach
 
 VLT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -O1 \
@@ -36,7 +36,8 @@ formal-csr:
 	  > $(FORMAL_BUILD)/csr.log 2>&1 || (grep -E "summary|DONE" $(FORMAL_BUILD)/csr.log; exit 1)
 	grep -E "DONE" $(FORMAL_BUILD)/csr.log
 
-# the same properties as concurrent assertions, on random runs of each harness
+# the same properties as concurrent assertions, on random runs of each harness. The Verilator
+# exit code is lost in the pipe to tee, so errors printed after the last cycle are found in the log.
 formal-sim: formal-sim-dma formal-sim-dma-squash formal-sim-csr
 
 formal-sim-dma:
@@ -47,6 +48,7 @@ formal-sim-dma:
 	  || (tail -40 build.log; exit 1)
 	cd $(FORMAL_BUILD)/sim_dma && ./obj/Vsim +cycles=$(SIM_CYCLES) +seed=1 | tee run.log
 	grep -q "harness simulation done" $(FORMAL_BUILD)/sim_dma/run.log
+	! grep -q "%Error" $(FORMAL_BUILD)/sim_dma/run.log
 
 formal-sim-dma-squash:
 	mkdir -p $(FORMAL_BUILD)/sim_dma_squash
@@ -56,6 +58,7 @@ formal-sim-dma-squash:
 	  || (tail -40 build.log; exit 1)
 	cd $(FORMAL_BUILD)/sim_dma_squash && ./obj/Vsim +cycles=$(SIM_CYCLES) +seed=2 | tee run.log
 	grep -q "harness simulation done" $(FORMAL_BUILD)/sim_dma_squash/run.log
+	! grep -q "%Error" $(FORMAL_BUILD)/sim_dma_squash/run.log
 
 formal-sim-csr:
 	mkdir -p $(FORMAL_BUILD)/sim_csr
@@ -65,3 +68,4 @@ formal-sim-csr:
 	  > build.log 2>&1 || (tail -40 build.log; exit 1)
 	cd $(FORMAL_BUILD)/sim_csr && ./obj/Vsim +cycles=$(SIM_CYCLES) +seed=3 | tee run.log
 	grep -q "harness simulation done" $(FORMAL_BUILD)/sim_csr/run.log
+	! grep -q "%Error" $(FORMAL_BUILD)/sim_csr/run.log

@@ -6,6 +6,7 @@ write_squash
 ar_page
 read_reach
 write_reach
+across_reach
 
 [options]
 read: mode bmc
@@ -13,14 +14,16 @@ read: depth 11
 read_squash: mode bmc
 read_squash: depth 12
 write: mode bmc
-write: depth 12
+write: depth 13
 write_squash: mode bmc
-write_squash: depth 12
+write_squash: depth 13
 ar_page: mode prove
 read_reach: mode cover
 read_reach: depth 11
 write_reach: mode cover
 write_reach: depth 12
+across_reach: mode cover
+across_reach: depth 13
 
 [engines]
 read: abc bmc3
@@ -30,6 +33,7 @@ write_squash: abc bmc3
 ar_page: abc pdr
 read_reach: smtbmc yices
 write_reach: smtbmc yices
+across_reach: smtbmc yices
 
 [script]
 read: read_slang -DFORMAL -DGW_FV_READ -DGW_FV_READ_ONLY -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
@@ -39,6 +43,7 @@ write_squash: read_slang -DFORMAL -DGW_FV_WRITE -DGW_FV_WRITE_ONLY -DGW_FV_SQUAS
 ar_page: read_slang -DFORMAL -DGW_FV_AR_PAGE -DGW_FV_SQUASH -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
 read_reach: read_slang -DFORMAL -DGW_FV_REACH_READ -DGW_FV_READ_ONLY -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
 write_reach: read_slang -DFORMAL -DGW_FV_REACH_WRITE -DGW_FV_WRITE_ONLY -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
+across_reach: read_slang -DFORMAL -DGW_FV_REACH_ACROSS -DGW_FV_WRITE_ONLY -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
 prep -flatten -top gw_dma_fv
 memory_map
 opt -fast

@@ -12,6 +12,7 @@ module gw_dma_fv
   localparam int LANE_W = $clog2(AXI_STRB_W);
   localparam int PAGE_BEAT_W = $clog2(PAGE_BYTES / AXI_STRB_W);
   localparam int WORD_LANE_W = $clog2(WORD_BYTES);
+  localparam int BANK_W = OBUF_AW - OBUF_LAW;
 `ifdef FORMAL
   // short requests near a page end, so that bursts meet the 4 KiB boundary early, and few
   // enough free bits that the bounded proofs reach a whole request
@@ -74,6 +75,7 @@ module gw_dma_fv
     logic wr_merged;
     logic [PITCH_PICK_W-1:0] wr_pitch;
     logic [OBUF_AW-1:0] wr_src;
+    logic wr_across;
     logic squash_go;
     logic [QUEUE_DEPTH-1:0] squash_set;
     logic flush;
@@ -395,6 +397,11 @@ module gw_dma_fv
   typedef struct packed {
     logic [CNT_W-1:0] beats;
     logic [CNT_W-1:0] bytes;
+    logic across;
+    logic [BANK_W-1:0] bank;
+    logic [OBUF_LAW-1:0] word;
+    logic [CNT_W-1:0] row_words;
+    logic [ROWS_W-1:0] rows;
   } wr_slot_t;
 
   wr_slot_t [WR_SLOTS-1:0] wr_slot;
@@ -409,7 +416,9 @@ module gw_dma_fv
   logic wr_hold;
   wr_req_t wr_held;
   wr_req_t wr_new;
+  logic wr_held_across;
 
+  // a request across banks ends at the last bank at most, so its first bank is pulled down
   always_comb begin
     wr_new = '0;
     wr_new.layer = LAYER_W'(pick.wr_layer);
@@ -418,6 +427,9 @@ module gw_dma_fv
     wr_new.rows = ROWS_W'(pick.wr_rows) + 1'b1;
     wr_new.pitch = pick.wr_merged ? ADDR_W'(wr_new.row_bytes) : ADDR_W'(pick.wr_pitch);
     wr_new.src = pick.wr_src;
+    if (pick.wr_across && (32'(pick.wr_src[OBUF_AW-1:OBUF_LAW]) + 32'(wr_new.rows) > OBUF_BANKS)) begin
+      wr_new.src[OBUF_AW-1:OBUF_LAW] = BANK_W'(OBUF_BANKS - 32'(wr_new.rows));
+    end
   end
 
 `ifdef GW_FV_READ_ONLY
@@ -426,17 +438,17 @@ module gw_dma_fv
   assign wr_req.valid = wr_hold || pick.wr_valid && (SEQ_W'(wr_seq - done_seq) < SEQ_W'(WR_SLOTS));
 `endif
   assign wr_req.req = wr_hold ? wr_held : wr_new;
-
-  // requests read one bank per request, the mode the proofs cover
-  assign wr_req.across = 1'b0;
+  assign wr_req.across = wr_hold ? wr_held_across : pick.wr_across;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_hold <= 1'b0;
       wr_held <= '0;
+      wr_held_across <= 1'b0;
     end else begin
       wr_hold <= wr_req.valid && !wr_req.ready;
       wr_held <= wr_req.req;
+      wr_held_across <= wr_req.across;
     end
   end
 
@@ -540,6 +552,11 @@ module gw_dma_fv
           wr_req.req.base, wr_req.req.row_bytes, wr_req.req.rows, wr_req.req.pitch
       );
       wr_slot[wr_seq[0]].bytes <= bytes_of(wr_req.req.row_bytes, wr_req.req.rows);
+      wr_slot[wr_seq[0]].across <= wr_req.across;
+      wr_slot[wr_seq[0]].bank <= wr_req.req.src[OBUF_AW-1:OBUF_LAW];
+      wr_slot[wr_seq[0]].word <= wr_req.req.src[OBUF_LAW-1:0];
+      wr_slot[wr_seq[0]].row_words <= words_of(wr_req.req.row_bytes);
+      wr_slot[wr_seq[0]].rows <= wr_req.req.rows;
     end
   end
 
@@ -584,6 +601,47 @@ module gw_dma_fv
     end
   end
 
+  // buffer reads, walked row by row through the request being read
+  logic [SEQ_W-1:0] read_seq;
+  logic [CNT_W-1:0] read_col;
+  logic [ROWS_W-1:0] read_row;
+  logic [OBUF_LAW-1:0] read_words;
+  logic read_row_end;
+  logic read_req_end;
+  logic [BANK_W-1:0] read_bank;
+  logic [OBUF_LAW-1:0] read_word;
+
+  assign read_row_end = (read_col + 1'b1 == wr_slot[read_seq[0]].row_words);
+  assign read_req_end = read_row_end && (read_row + 1'b1 == wr_slot[read_seq[0]].rows);
+  assign read_bank = wr_slot[read_seq[0]].bank
+      + (wr_slot[read_seq[0]].across ? BANK_W'(read_row) : '0);
+  assign read_word = wr_slot[read_seq[0]].word
+      + (wr_slot[read_seq[0]].across ? OBUF_LAW'(read_col) : read_words);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_seq <= '0;
+      read_col <= '0;
+      read_row <= '0;
+      read_words <= '0;
+    end else if (obuf_take) begin
+      if (read_req_end) begin
+        read_seq <= read_seq + 1'b1;
+        read_col <= '0;
+        read_row <= '0;
+        read_words <= '0;
+      end else begin
+        read_words <= read_words + 1'b1;
+        if (read_row_end) begin
+          read_col <= '0;
+          read_row <= read_row + 1'b1;
+        end else begin
+          read_col <= read_col + 1'b1;
+        end
+      end
+    end
+  end
+
   // internal views of the engine's own burst counts
   logic [$clog2(RD_OUTSTANDING+1)-1:0] rd_outstanding;
   logic [$clog2(WR_OUTSTANDING+1)-1:0] wr_outstanding;
@@ -611,6 +669,8 @@ module gw_dma_fv
   logic aw_in_request;
   logic w_request_ok;
   logic done_after_data;
+  logic obuf_addr_ok;
+  logic src_after_reads;
   logic rd_idle_ok;
   logic rd_idle_clean;
   logic wr_idle_ok;
@@ -646,6 +706,10 @@ module gw_dma_fv
   assign done_owned = (done_seq != wr_seq);
   assign done_after_data = (SEQ_W'(w_seq - done_seq) != '0);
 
+  // buffer words read at the request's own bank and word, src_done only after the last
+  assign obuf_addr_ok = (read_seq != wr_seq) && (obuf.req_addr == {read_bank, read_word});
+  assign src_after_reads = (read_seq != src_seq);
+
   // nothing left over when an engine reports idle
   assign rd_idle_ok = (reads == '0) && !axi.arvalid;
   assign rd_idle_clean = !rd_slot[0].live && !rd_slot[1].live;
@@ -675,7 +739,8 @@ module gw_dma_fv
   assume property (@(posedge clk) started || !rst_n);
 
   // scenarios that the bounded proofs must reach: a two-row request with a row per burst
-  // whose last word is stored, and a write request reported done
+  // whose last word is stored, a write request reported done, and a two-row write request
+  // read from two banks and reported done
   logic [CLIENTS-1:0] two_row_end;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_two_row
@@ -688,6 +753,10 @@ module gw_dma_fv
 `endif
 `ifdef GW_FV_REACH_WRITE
   cover property (@(posedge clk) rst_n && wr_req.done);
+`endif
+`ifdef GW_FV_REACH_ACROSS
+  cover property (@(posedge clk) rst_n && wr_req.done && wr_slot[done_seq[0]].across
+      && (wr_slot[done_seq[0]].rows == ROWS_W'(2)));
 `endif
 
 `ifdef GW_FV_AR_PAGE
@@ -722,6 +791,8 @@ module gw_dma_fv
   assert property (@(posedge clk) !rst_n || !aw_take || aw_in_request);
   assert property (@(posedge clk) !rst_n || !w_take || w_request_ok);
   assert property (@(posedge clk) !rst_n || !wr_req.done || done_after_data);
+  assert property (@(posedge clk) !rst_n || !obuf_take || obuf_addr_ok);
+  assert property (@(posedge clk) !rst_n || !wr_req.src_done || src_after_reads);
 `endif
 `endif
 `else
@@ -734,17 +805,22 @@ module gw_dma_fv
   int wr_requests;
   int words;
   int dones;
+  int across_dones;
 
   always_ff @(posedge clk) begin
     rd_requests <= rd_requests + 32'(rd_accept);
     wr_requests <= wr_requests + 32'(wr_accept);
     words <= words + 32'($countones(fill_valid & fill_ready));
     dones <= dones + 32'(wr_req.done);
+    across_dones <= across_dones + 32'(wr_req.done && wr_slot[done_seq[0]].across);
   end
 
   final begin
-    $display("read requests %0d, fill words %0d, write requests %0d, write done %0d", rd_requests,
-             words, wr_requests, dones);
+    $display("read requests %0d, fill words %0d, write requests %0d, write done %0d (%0d across banks)",
+             rd_requests, words, wr_requests, dones, across_dones);
+    if (across_dones == 0) begin
+      $error("no write request across banks was completed");
+    end
   end
 
   // read engine
@@ -769,6 +845,8 @@ module gw_dma_fv
   assert property (aw_take |-> aw_in_request);
   assert property (w_take |-> w_request_ok);
   assert property (wr_req.done |-> done_after_data);
+  assert property (obuf_take |-> obuf_addr_ok);
+  assert property (wr_req.src_done |-> src_after_reads);
 `endif
 `endif
 

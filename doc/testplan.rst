@@ -277,18 +277,25 @@ environment from free inputs. The gw_dma harness proves that every R beat
 belongs to an outstanding burst, that the outstanding counts stay within 16
 reads and 8 writes, that the bursts of a request add up to its beats, that
 WLAST and the strobed byte count match each request, and that no burst crosses
-4 KiB. The gw_csr harness proves that records come in push order, one per
-accepted descriptor, with PENDING plus RECORDS never above eight. Each
-property also runs as a concurrent assertion in a Verilator simulation of its
-harness, with the full request sizes of the simulation build.
+4 KiB. It also proves that every output buffer read of a write request is at
+the bank and word of its row and column, so that a request across banks reads
+row i from bank ``src`` + i, and that ``src_done`` comes only after the last
+read of its request. The gw_csr harness proves that records come in push
+order, one per accepted descriptor, with PENDING plus RECORDS never above
+eight. Each property also runs as a concurrent assertion in a Verilator
+simulation of its harness, with the full request sizes of the simulation
+build. The DMA simulation fails when no write request across banks has
+completed.
 
 In the proofs a read or write request has one or two rows of 1 to 32 bytes, a
 pitch below 32 bytes or equal to the row, and a base either low in memory or
-within 32 bytes of a 4 KiB boundary. The DMA model keeps only the cone of
-the checks. Each scenario below has a cover task, which fails when the
-scenario is not reached within a depth no greater than that of the proofs
-listed with it. The squash tasks allow every behaviour of the plain tasks, so
-the plain covers hold for them as well.
+within 32 bytes of a 4 KiB boundary. A write request may set ``across`` with
+any pitch. Its first bank is then chosen so that the bank of its last row
+exists, which is the only limit that gw_seq is specified to keep. The DMA
+model keeps only the cone of the checks. Each scenario below has a cover task,
+which fails when the scenario is not reached within a depth no greater than
+that of the proofs listed with it. The squash tasks allow every behaviour of
+the plain tasks, so the plain covers hold for them as well.
 
 .. list-table::
    :header-rows: 1
@@ -305,11 +312,12 @@ the plain covers hold for them as well.
      - 12 steps
      - as ``read``, with layers squashed at any time
    * - ``gw_dma`` ``write``
-     - 12 steps
+     - 13 steps
      - a write request from acceptance to its done (cover ``write_reach``,
-       step 11)
+       step 11), and a two-row request across banks from acceptance to its
+       done (cover ``across_reach``, step 12)
    * - ``gw_dma`` ``write_squash``
-     - 12 steps
+     - 13 steps
      - as ``write``, with layers squashed at any time
    * - ``gw_dma`` ``ar_page``
      - unbounded (PDR)
@@ -323,7 +331,10 @@ the plain covers hold for them as well.
      - as ``order``, with STATUS and REC_INFO reads checked
 
 The bounded tasks do not reach a full queue of outstanding bursts or eight
-queued layers. Those states are reached only by the Verilator runs.
+queued layers. Those states are reached only by the Verilator runs. A merged
+request across banks, the form that gw_seq issues, is first done at step 13,
+past the last step (12) of the write proofs, so the proofs reach a whole
+request across banks only with separate rows.
 
 Mutants
 -------

@@ -3,10 +3,11 @@ ROOT ?= $(abspath $(dir $(FORMAL_MK))/..)
 FORMAL_SRC := $(ROOT)/formal
 FORMAL_BUILD := $(ROOT)/build/formal
 FORMAL_JOBS ?= 6
+FORMAL_MAKE_JOBS ?= 5
 SIM_CYCLES ?= 50000
 export TMPDIR := /tmp
 
-DMA_TASKS := read read_squash write write_squash ar_page read_reach write_reach across_reach
+DMA_TASKS := read read_squash write write_squash ar_page read_count read_reach write_reach across_reach
 CSR_TASKS := order registers reach
 
 VLT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -O1 \
@@ -22,7 +23,7 @@ VLT_PKG := -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/if/if.f -F $(ROOT)/rtl/lib/li
 # sby, which would otherwise take its task slots from this make.
 formal:
 	mkdir -p $(FORMAL_BUILD)
-	$(MAKE) -f $(FORMAL_MK) ROOT=$(ROOT) -j5 formal-dma formal-csr formal-sim
+	$(MAKE) -f $(FORMAL_MK) ROOT=$(ROOT) -j$(FORMAL_MAKE_JOBS) formal-dma formal-csr formal-sim
 
 formal-dma:
 	mkdir -p $(FORMAL_BUILD)

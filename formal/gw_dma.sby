@@ -4,11 +4,14 @@ read_squash
 write
 write_squash
 ar_page
+read_count
 read_reach
 write_reach
 across_reach
 
 [options]
+# traces come from yosys sim, because smtbmc cannot load a witness onto the split nets
+vcd_sim on
 read: mode bmc
 read: depth 11
 read_squash: mode bmc
@@ -18,6 +21,7 @@ write: depth 13
 write_squash: mode bmc
 write_squash: depth 13
 ar_page: mode prove
+read_count: mode prove
 read_reach: mode cover
 read_reach: depth 11
 write_reach: mode cover
@@ -31,6 +35,7 @@ read_squash: abc bmc3
 write: abc bmc3
 write_squash: abc bmc3
 ar_page: abc pdr
+read_count: abc pdr
 read_reach: smtbmc yices
 write_reach: smtbmc yices
 across_reach: smtbmc yices
@@ -41,6 +46,7 @@ read_squash: read_slang -DFORMAL -DGW_FV_READ -DGW_FV_READ_ONLY -DGW_FV_SQUASH -
 write: read_slang -DFORMAL -DGW_FV_WRITE -DGW_FV_WRITE_ONLY -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
 write_squash: read_slang -DFORMAL -DGW_FV_WRITE -DGW_FV_WRITE_ONLY -DGW_FV_SQUASH -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
 ar_page: read_slang -DFORMAL -DGW_FV_AR_PAGE -DGW_FV_SQUASH -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
+read_count: read_slang -DFORMAL -DGW_FV_READ_COUNT -DGW_FV_READ_ONLY -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
 read_reach: read_slang -DFORMAL -DGW_FV_REACH_READ -DGW_FV_READ_ONLY -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
 write_reach: read_slang -DFORMAL -DGW_FV_REACH_WRITE -DGW_FV_WRITE_ONLY -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv
 across_reach: read_slang -DFORMAL -DGW_FV_REACH_ACROSS -DGW_FV_WRITE_ONLY -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/dma/dma.f formal/gw_dma_fv.sv --top gw_dma_fv

@@ -763,6 +763,11 @@ module gw_dma_fv
   assert property (@(posedge clk) !rst_n || !axi.arvalid || ar_in_page);
 `endif
 
+`ifdef GW_FV_READ_COUNT
+  assert property (@(posedge clk) !rst_n || rd_count_ok);
+  assert property (@(posedge clk) !rst_n || !ctl.rd_idle || rd_idle_ok);
+`endif
+
 `ifdef GW_FV_READ
   // read engine
   assert property (@(posedge clk) !rst_n || !axi.arvalid || ar_in_page);

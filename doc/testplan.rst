@@ -322,6 +322,11 @@ the plain tasks, so the plain covers hold for them as well.
    * - ``gw_dma`` ``ar_page``
      - unbounded (PDR)
      - no read burst crosses 4 KiB
+   * - ``gw_dma`` ``read_count``
+     - unbounded (PDR)
+     - gw_dma's count of outstanding read bursts equals the bursts accepted
+       on AR and not yet ended by RLAST, plus one while ARVALID is high, never
+       exceeds 16, and is zero when ``rd_idle`` is high
    * - ``gw_csr`` ``order``
      - 26 steps
      - two layers pushed, handed over, completed and popped in order (cover

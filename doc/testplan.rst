@@ -312,13 +312,15 @@ the plain tasks, so the plain covers hold for them as well.
      - 12 steps
      - as ``read``, with layers squashed at any time
    * - ``gw_dma`` ``write``
-     - 13 steps
+     - 12 steps
      - a write request from acceptance to its done (cover ``write_reach``,
-       step 11), and a two-row request across banks from acceptance to its
-       done (cover ``across_reach``, step 12)
+       step 11), and a two-row request across banks to its ``src_done``
+       (cover ``across_reach``, step 8)
    * - ``gw_dma`` ``write_squash``
      - 13 steps
-     - as ``write``, with layers squashed at any time
+     - as ``write``, with layers squashed at any time, and a two-row request
+       across banks from acceptance to its done (cover ``across_reach``,
+       step 12)
    * - ``gw_dma`` ``ar_page``
      - unbounded (PDR)
      - no read burst crosses 4 KiB
@@ -336,10 +338,13 @@ the plain tasks, so the plain covers hold for them as well.
      - as ``order``, with STATUS and REC_INFO reads checked
 
 The bounded tasks do not reach a full queue of outstanding bursts or eight
-queued layers. Those states are reached only by the Verilator runs. A merged
-request across banks, the form that gw_seq issues, is first done at step 13,
-past the last step (12) of the write proofs, so the proofs reach a whole
-request across banks only with separate rows.
+queued layers. Those states are reached only by the Verilator runs. The
+checks that follow each request (bursts, bytes, buffer reads and the order of
+``done``) run only in ``write``, whose 12 steps cover every buffer read of a
+request across banks but not its done. A merged request across banks, the
+form that gw_seq issues, is first done at step 13, past the last step of
+``write_squash``, so the proofs reach a whole request across banks only with
+separate rows.
 
 Mutants
 -------

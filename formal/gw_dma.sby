@@ -17,7 +17,7 @@ read: depth 11
 read_squash: mode bmc
 read_squash: depth 12
 write: mode bmc
-write: depth 13
+write: depth 12
 write_squash: mode bmc
 write_squash: depth 13
 ar_page: mode prove

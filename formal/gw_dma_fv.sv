@@ -740,7 +740,7 @@ module gw_dma_fv
 
   // scenarios that the bounded proofs must reach: a two-row request with a row per burst
   // whose last word is stored, a write request reported done, and a two-row write request
-  // read from two banks and reported done
+  // read from two banks, then reported done
   logic [CLIENTS-1:0] two_row_end;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_two_row
@@ -755,6 +755,8 @@ module gw_dma_fv
   cover property (@(posedge clk) rst_n && wr_req.done);
 `endif
 `ifdef GW_FV_REACH_ACROSS
+  cover property (@(posedge clk) rst_n && wr_req.src_done && wr_slot[src_seq[0]].across
+      && (wr_slot[src_seq[0]].rows == ROWS_W'(2)));
   cover property (@(posedge clk) rst_n && wr_req.done && wr_slot[done_seq[0]].across
       && (wr_slot[done_seq[0]].rows == ROWS_W'(2)));
 `endif

@@ -315,7 +315,7 @@ the plain tasks, so the plain covers hold for them as well.
      - 12 steps
      - a write request from acceptance to its done (cover ``write_reach``,
        step 11), and a two-row request across banks to its ``src_done``
-       (cover ``across_reach``, step 8)
+       (cover ``write_reach``, step 8)
    * - ``gw_dma`` ``write_squash``
      - 13 steps
      - as ``write``, with layers squashed at any time, and a two-row request

@@ -753,10 +753,10 @@ module gw_dma_fv
 `endif
 `ifdef GW_FV_REACH_WRITE
   cover property (@(posedge clk) rst_n && wr_req.done);
-`endif
-`ifdef GW_FV_REACH_ACROSS
   cover property (@(posedge clk) rst_n && wr_req.src_done && wr_slot[src_seq[0]].across
       && (wr_slot[src_seq[0]].rows == ROWS_W'(2)));
+`endif
+`ifdef GW_FV_REACH_ACROSS
   cover property (@(posedge clk) rst_n && wr_req.done && wr_slot[done_seq[0]].across
       && (wr_slot[done_seq[0]].rows == ROWS_W'(2)));
 `endif

@@ -427,7 +427,8 @@ module gw_dma_fv
     wr_new.rows = ROWS_W'(pick.wr_rows) + 1'b1;
     wr_new.pitch = pick.wr_merged ? ADDR_W'(wr_new.row_bytes) : ADDR_W'(pick.wr_pitch);
     wr_new.src = pick.wr_src;
-    if (pick.wr_across && (32'(pick.wr_src[OBUF_AW-1:OBUF_LAW]) + 32'(wr_new.rows) > OBUF_BANKS)) begin
+    if (pick.wr_across
+        && (32'(pick.wr_src[OBUF_AW-1:OBUF_LAW]) + 32'(wr_new.rows) > OBUF_BANKS)) begin
       wr_new.src[OBUF_AW-1:OBUF_LAW] = BANK_W'(OBUF_BANKS - 32'(wr_new.rows));
     end
   end
@@ -823,8 +824,9 @@ module gw_dma_fv
   end
 
   final begin
-    $display("read requests %0d, fill words %0d, write requests %0d, write done %0d (%0d across banks)",
-             rd_requests, words, wr_requests, dones, across_dones);
+    $display("read requests %0d, fill words %0d, write requests %0d, write done %0d",
+             rd_requests, words, wr_requests, dones);
+    $display("write requests across banks done %0d", across_dones);
     if (across_dones == 0) begin
       $error("no write request across banks was completed");
     end

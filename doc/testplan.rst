@@ -280,7 +280,7 @@ WLAST and the strobed byte count match each request, and that no burst crosses
 4 KiB. It also proves that every output buffer read of a write request is at
 the bank and word of its row and column, so that a request across banks reads
 row i from bank ``src`` + i, and that ``src_done`` comes only after the last
-read of its request. The gw_csr harness proves that records come in push
+read of its request has been issued. The gw_csr harness proves that records come in push
 order, one per accepted descriptor, with PENDING plus RECORDS never above
 eight. Each property also runs as a concurrent assertion in a Verilator
 simulation of its harness, with the full request sizes of the simulation
@@ -289,10 +289,11 @@ completed.
 
 In the proofs a read or write request has one or two rows of 1 to 32 bytes, a
 pitch below 32 bytes or equal to the row, and a base either low in memory or
-within 32 bytes of a 4 KiB boundary. A write request may set ``across`` with
-any pitch. Its first bank is then chosen so that the bank of its last row
-exists, which is the only limit that gw_seq is specified to keep. The DMA
-model keeps only the cone of the checks. Each scenario below has a cover task,
+within 32 bytes of a 4 KiB boundary. A write request may set ``across``, and
+its first bank is then low enough that the bank of its last row exists, as
+gw_dma requires. gw_seq also gives such a request a pitch equal to its row,
+but the proofs allow any pitch. The DMA model keeps only the cone of the
+checks. Each scenario below has a cover task,
 which fails when the scenario is not reached within a depth no greater than
 that of the proofs listed with it. The squash tasks allow every behaviour of
 the plain tasks, so the plain covers hold for them as well.

@@ -330,18 +330,26 @@ environment from free inputs. The gw_dma harness proves that every R beat
 belongs to an outstanding burst, that the outstanding counts stay within 16
 reads and 8 writes, that the bursts of a request add up to its beats, that
 WLAST and the strobed byte count match each request, and that no burst crosses
-4 KiB. The gw_csr harness proves that records come in push order, one per
-accepted descriptor, with PENDING plus RECORDS never above eight. Each
-property also runs as a concurrent assertion in a Verilator simulation of its
-harness, with the full request sizes of the simulation build.
+4 KiB. It also proves that every output buffer read of a write request is at
+the bank and word of its row and column, so that a request across banks reads
+row i from bank ``src`` + i, and that ``src_done`` comes only after the last
+read of its request has been issued. The gw_csr harness proves that records come in push
+order, one per accepted descriptor, with PENDING plus RECORDS never above
+eight. Each property also runs as a concurrent assertion in a Verilator
+simulation of its harness, with the full request sizes of the simulation
+build. The DMA simulation fails when no write request across banks has
+completed.
 
 In the proofs a read or write request has one or two rows of 1 to 32 bytes, a
 pitch below 32 bytes or equal to the row, and a base either low in memory or
-within 32 bytes of a 4 KiB boundary. The DMA model keeps only the cone of
-the checks. Each scenario below has a cover task, which fails when the
-scenario is not reached within a depth no greater than that of the proofs
-listed with it. The squash tasks allow every behaviour of the plain tasks, so
-the plain covers hold for them as well.
+within 32 bytes of a 4 KiB boundary. A write request may set ``across``, and
+its first bank is then low enough that the bank of its last row exists, as
+gw_dma requires. gw_seq also gives such a request a pitch equal to its row,
+but the proofs allow any pitch. The DMA model keeps only the cone of the
+checks. Each scenario below has a cover task,
+which fails when the scenario is not reached within a depth no greater than
+that of the proofs listed with it. The squash tasks allow every behaviour of
+the plain tasks, so the plain covers hold for them as well.
 
 .. list-table::
    :header-rows: 1
@@ -360,13 +368,21 @@ the plain covers hold for them as well.
    * - ``gw_dma`` ``write``
      - 12 steps
      - a write request from acceptance to its done (cover ``write_reach``,
-       step 11)
+       step 11), and a two-row request across banks to its ``src_done``
+       (cover ``write_reach``, step 8)
    * - ``gw_dma`` ``write_squash``
-     - 12 steps
-     - as ``write``, with layers squashed at any time
+     - 13 steps
+     - as ``write``, with layers squashed at any time, and a two-row request
+       across banks from acceptance to its done (cover ``across_reach``,
+       step 12)
    * - ``gw_dma`` ``ar_page``
      - unbounded (PDR)
      - no read burst crosses 4 KiB
+   * - ``gw_dma`` ``read_count``
+     - unbounded (PDR)
+     - gw_dma's count of outstanding read bursts equals the bursts accepted
+       on AR and not yet ended by RLAST, plus one while ARVALID is high, never
+       exceeds 16, and is zero when ``rd_idle`` is high
    * - ``gw_csr`` ``order``
      - 26 steps
      - two layers pushed, handed over, completed and popped in order (cover
@@ -376,7 +392,13 @@ the plain covers hold for them as well.
      - as ``order``, with STATUS and REC_INFO reads checked
 
 The bounded tasks do not reach a full queue of outstanding bursts or eight
-queued layers. Those states are reached only by the Verilator runs.
+queued layers. Those states are reached only by the Verilator runs. The
+checks that follow each request (bursts, bytes, buffer reads and the order of
+``done``) run only in ``write``, whose 12 steps cover every buffer read of a
+request across banks but not its done. A merged request across banks, the
+form that gw_seq issues, is first done at step 13, past the last step of
+``write_squash``, so the proofs reach a whole request across banks only with
+separate rows.
 
 Mutants
 -------

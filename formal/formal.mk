@@ -3,10 +3,11 @@ ROOT ?= $(abspath $(dir $(FORMAL_MK))/..)
 FORMAL_SRC := $(ROOT)/formal
 FORMAL_BUILD := $(ROOT)/build/formal
 FORMAL_JOBS ?= 6
+FORMAL_MAKE_JOBS ?= 5
 SIM_CYCLES ?= 50000
 export TMPDIR := /tmp
 
-DMA_TASKS := read read_squash write write_squash ar_page read_reach write_reach
+DMA_TASKS := read read_squash write write_squash ar_page read_count read_reach write_reach across_reach
 CSR_TASKS := order registers reach
 
 VLT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -O1 \
@@ -22,7 +23,7 @@ VLT_PKG := -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/if/if.f -F $(ROOT)/rtl/lib/li
 # sby, which would otherwise take its task slots from this make.
 formal:
 	mkdir -p $(FORMAL_BUILD)
-	$(MAKE) -f $(FORMAL_MK) ROOT=$(ROOT) -j5 formal-dma formal-csr formal-sim
+	$(MAKE) -f $(FORMAL_MK) ROOT=$(ROOT) -j$(FORMAL_MAKE_JOBS) formal-dma formal-csr formal-sim
 
 formal-dma:
 	mkdir -p $(FORMAL_BUILD)
@@ -36,7 +37,8 @@ formal-csr:
 	  > $(FORMAL_BUILD)/csr.log 2>&1 || (grep -E "summary|DONE" $(FORMAL_BUILD)/csr.log; exit 1)
 	grep -E "DONE" $(FORMAL_BUILD)/csr.log
 
-# the same properties as concurrent assertions, on random runs of each harness
+# the same properties as concurrent assertions, on random runs of each harness. The Verilator
+# exit code is lost in the pipe to tee, so errors printed after the last cycle are found in the log.
 formal-sim: formal-sim-dma formal-sim-dma-squash formal-sim-csr
 
 formal-sim-dma:
@@ -47,6 +49,7 @@ formal-sim-dma:
 	  || (tail -40 build.log; exit 1)
 	cd $(FORMAL_BUILD)/sim_dma && ./obj/Vsim +cycles=$(SIM_CYCLES) +seed=1 | tee run.log
 	grep -q "harness simulation done" $(FORMAL_BUILD)/sim_dma/run.log
+	! grep -q "%Error" $(FORMAL_BUILD)/sim_dma/run.log
 
 formal-sim-dma-squash:
 	mkdir -p $(FORMAL_BUILD)/sim_dma_squash
@@ -56,6 +59,7 @@ formal-sim-dma-squash:
 	  || (tail -40 build.log; exit 1)
 	cd $(FORMAL_BUILD)/sim_dma_squash && ./obj/Vsim +cycles=$(SIM_CYCLES) +seed=2 | tee run.log
 	grep -q "harness simulation done" $(FORMAL_BUILD)/sim_dma_squash/run.log
+	! grep -q "%Error" $(FORMAL_BUILD)/sim_dma_squash/run.log
 
 formal-sim-csr:
 	mkdir -p $(FORMAL_BUILD)/sim_csr
@@ -65,3 +69,4 @@ formal-sim-csr:
 	  > build.log 2>&1 || (tail -40 build.log; exit 1)
 	cd $(FORMAL_BUILD)/sim_csr && ./obj/Vsim +cycles=$(SIM_CYCLES) +seed=3 | tee run.log
 	grep -q "harness simulation done" $(FORMAL_BUILD)/sim_csr/run.log
+	! grep -q "%Error" $(FORMAL_BUILD)/sim_csr/run.log

@@ -82,6 +82,21 @@ table names only the cases that aim at a feature.
        ``dir_abort_write``, ``dir_push_refusals``
    * - Reset during traffic with the interconnect reset alongside
      - ``dir_reset_mid``
+   * - An error or abort inside a chain: a failing consumer whose producer
+       completes intact, a failing layer queued between a producer and its
+       consumer, a failing producer of a concatenated tensor
+     - ``err_chain_consumer_read``, ``err_chain_consumer_weight``,
+       ``err_chain_producer_write``, ``err_chain_concat_param``,
+       ``abort_chain_consumer``, random runs (chain error, chain abort and
+       chain reset segments)
+   * - A failing producer whose output a queued layer reads, the error of an
+       older producer arriving after its consumer's
+     - random runs (chain error segments)
+   * - Layers pushed after an abort in mid-layer or inside a write burst,
+       reading and writing the tensors of the aborted layers
+     - random runs (resume segments)
+   * - Saturation counts of failed and cancelled layers
+     - every error and abort case, random runs
    * - Chained layers, reads that wait for acknowledged writes
      - ``conv3x3_chain``, ``conv3x3_chain_last_slot``, ``conv3x3_queue_full``
    * - Writes that wait for an older layer's reads
@@ -106,7 +121,7 @@ table names only the cases that aim at a feature.
    * - Constrained-random layers and sequences: every descriptor field,
        layouts, alignments, weight and record corners, malformed pushes, queue
        full, exact, concatenated and sliced chains, errors, aborts and resets
-       in traffic
+       in traffic and inside chains, layers run again after an abort
      - ``rand_s1`` to ``rand_s64`` (``make soak`` for more seeds)
    * - The 40 accuracy layers with scales fitted to four terms, bit-exact
        against the model
@@ -115,6 +130,35 @@ table names only the cases that aim at a feature.
        blocks, 64-byte parameter groups, checks 4, 5 and 9, every kernel,
        stride 2, pooling, errors and abort
      - ``reduced/reduced_*``, run only against the reduced build
+
+Failed and cancelled layers
+---------------------------
+
+When a layer fails, the testbench checks the specification's drain rules on
+top of the records. When the failing layer's record is read and every later
+accepted layer is to be cancelled, no AXI transaction may be outstanding and
+``STATUS.DRAINING`` must be clear. Every byte that a failed or cancelled layer
+may write lies in its output rows, so a write into the pitch gaps of its
+tensor fails the test. The outputs of layers that completed before the
+failure are compared once their segment is idle, before a later segment can
+write the same tensor again.
+
+The saturation count of a failed or cancelled layer depends on how far it
+ran, so it is checked against two bounds:
+
+* It must be zero when ``REC_BUSY`` is zero, because no beat of the layer
+  entered the array.
+* It must not exceed the count of the layer's full run, computed by the model
+  as if every earlier layer of its segment had written its whole output. An
+  output that was finished before the drain holds its full-run value, because
+  read data that gets an error response is still the memory's data and a
+  consumer reads only rows that its producer has written. Output channels
+  with an illegal weight code in their group, or with a malformed record, may
+  count every output position (Ho·Wo per channel, or 4·Ho·Wo with pooling).
+
+The random runs give this bound in the count field of the failed layer's
+``record`` line and the full-run count in ``record_abort``. The directed error
+cases use records that saturate no output, so their bound is zero.
 
 Performance targets
 -------------------

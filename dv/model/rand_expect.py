@@ -10,6 +10,8 @@ import argparse
 import sys
 from pathlib import Path
 
+import numpy as np
+
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import gw_model as model  # noqa: E402
@@ -23,6 +25,10 @@ SEG_ERROR = 3
 SEG_ABORT = 4
 SEG_RESET = 5
 SEG_IDLE_ABORT = 6
+SEG_CHAIN_ERROR = 7
+SEG_CHAIN_ABORT = 8
+SEG_CHAIN_RESET = 9
+SEG_RESUME = 10
 
 
 class Segment:
@@ -55,6 +61,46 @@ def estimate_cycles(desc):
     first, last = desc.output_range()
     words += (last - first) // 16
     return beats + words
+
+
+def output_positions(desc):
+    """Outputs per channel that count towards the saturation count."""
+    out_height, out_width = desc.output_shape()
+    if desc.pool:
+        return 4 * out_height * out_width
+    return out_height * out_width
+
+
+def tainted_channels(desc, memory, data):
+    """Output channels whose outputs are undefined: an illegal code or a malformed record."""
+    tainted = np.array(data.malformed, dtype=bool)
+    blob = np.frombuffer(memory.read(desc.wgt_base, desc.weight_bytes()).tobytes(), dtype="<u2")
+    legal = model.codes_legal(blob.astype(np.int64))
+    per_group = legal.reshape(desc.groups(), -1).all(axis=1)
+    for group in np.flatnonzero(~per_group):
+        tainted[group * desc.lanes : (group + 1) * desc.lanes] = True
+    return tainted
+
+
+def saturation_bounds(accepted, memory):
+    """Largest saturation count of each layer when every earlier layer wrote its output.
+
+    A failed or cancelled layer counts only outputs finished before the drain, each of which
+    holds its full-run value. Channels with an illegal code or a malformed record may count
+    every output.
+    """
+    memory = memory.copy()
+    bounds = []
+    for desc in accepted:
+        data = model.read_layer(desc, memory)
+        result = model.compute_layer(desc, data)
+        tainted = tainted_channels(desc, memory, data)
+        counts = np.where(tainted, output_positions(desc), result.channel_saturated)
+        bounds.append(int(counts.sum()))
+        model.write_tensor(
+            memory, desc.out_base, desc.out_ch_pitch, desc.out_row_pitch, result.output
+        )
+    return bounds
 
 
 def count_ties(acc, records):
@@ -110,20 +156,19 @@ class Expectation:
         if segment.reset:
             # every layer since the last wait is lost and its output undefined
             for desc in accepted:
-                low, high = desc.output_range()
-                self.results.append(f"may_write {low:x} {high:x}")
+                self.allow_output(desc)
                 self.counts["lost"] += 1
             return
 
+        bounds = saturation_bounds(accepted, self.memory)
         engine = model.Engine(self.memory)
         engine.pending = list(accepted)
         completions = engine.run([] if segment.abort else self.errors)
-        for completion in completions:
+        for completion, bound in zip(completions, bounds):
             desc, record = completion.desc, completion.record
-            low, high = desc.output_range()
             if segment.abort:
                 # the abort may reach any layer, so OK outputs are checked only for OK records
-                self.results.append(f"may_write {low:x} {high:x}")
+                self.allow_output(desc)
                 for span_low, span_high in model.output_spans(desc):
                     data = self.memory.read(span_low, span_high - span_low + 1)
                     self.results.extend(
@@ -135,8 +180,9 @@ class Expectation:
             if len(record.causes) > 1:
                 raise ValueError(f"tag {record.tag:x} has several causes {record.causes}")
             if completion.result is None:
-                self.results.append(f"may_write {low:x} {high:x}")
-                self.records.append(f"record {record.tag:x} {record.cause} -")
+                # the count of a failed or cancelled layer is checked against its bound
+                self.allow_output(desc)
+                self.records.append(f"record {record.tag:x} {record.cause} {bound}")
                 self.counts["failed"] += 1
                 continue
             for span_low, span_high in model.output_spans(desc):
@@ -149,6 +195,10 @@ class Expectation:
             positive, negative = count_ties(completion.result.acc, data.records)
             self.counts["positive ties"] += positive
             self.counts["negative ties"] += negative
+
+    def allow_output(self, desc):
+        for low, high in model.output_spans(desc):
+            self.results.append(f"may_write {low:x} {high:x}")
 
     def run(self):
         self.load()

@@ -51,6 +51,7 @@ class gw_tb_env;
   int segment_first_slot;
   bit abort_hit;
   bit completed_tags[bit [15:0]];
+  bit resolved_tags[bit [15:0]];
   gw_tb_rec_regs_t record_of_desc[int];
   bit [31:0] staged[12];
   bit staged_known;
@@ -256,8 +257,32 @@ class gw_tb_env;
     read(RegRecLastBeat, record.last_beat);
   endtask
 
+  // whether every accepted layer after the head record ends with the same failure
+  function bit later_slots_cancelled();
+    for (int i = next_slot + 1; i < slot_desc.size(); i++) begin
+      int cause;
+      if (slot_refused[i]) continue;
+      if (record_base + i >= board.records.size()) return 0;
+      cause = board.records[record_base+i].cause;
+      if (!(cause inside {CauseCancelled, CauseAbortGroup})) return 0;
+    end
+    return 1;
+  endfunction
+
   task check_error_state(gw_tb_rec_regs_t record);
     bit [31:0] value;
+
+    // records are written after the drain, and nothing can start until ERR_STATUS is cleared
+    if (later_slots_cancelled()) begin
+      if (!monitor.quiet())
+        gw_tb_log::error($sformatf("record %04h cause %0d with %0d reads and %0d writes outstanding",
+                                   record.tag, record.cause, monitor.reads_outstanding,
+                                   monitor.writes_outstanding));
+      read(RegStatus, value);
+      if (value[1])
+        gw_tb_log::error($sformatf("STATUS %08h still draining with record %04h held", value,
+                                   record.tag));
+    end
     read(RegIrqStatus, value);
     if (!value[1]) gw_tb_log::error($sformatf("IRQ_STATUS.ERROR clear after cause %0d", record.cause));
     read(RegErrStatus, value);
@@ -293,16 +318,27 @@ class gw_tb_env;
         if (abort_hit) expected.cause = CauseCancelled;
         else if (record.cause == CauseAbort) expected.cause = CauseAbort;
         else expected.cause = CauseOk;
-        if (expected.cause != CauseOk) expected.saturated = -1;
         if (record.cause == CauseAbort) abort_hit = 1;
       end
       if (record.tag != expected.tag || record.cause != expected.cause ||
-          (expected.saturated >= 0 && longint'(record.saturated) != expected.saturated))
+          (expected.cause == CauseOk && expected.saturated >= 0 &&
+           longint'(record.saturated) != expected.saturated))
         gw_tb_log::error($sformatf(
                          "record %0d: tag %04h cause %0d saturated %0d, expected %04h %0d %0d",
                          record_base + next_slot, record.tag, record.cause, record.saturated,
                          expected.tag, expected.cause, expected.saturated));
+
+      // a failed or cancelled layer counts part of its full run
+      if (expected.cause != CauseOk && expected.saturated >= 0 &&
+          longint'(record.saturated) > expected.saturated)
+        gw_tb_log::error($sformatf("record %04h cause %0d saturated %0d, above its full run of %0d",
+                                   record.tag, record.cause, record.saturated,
+                                   expected.saturated));
     end
+    if (record.cause != CauseOk && record.busy == 0 && record.saturated != 0)
+      gw_tb_log::error($sformatf("record %04h cause %0d saturated %0d without a beat", record.tag,
+                                 record.cause, record.saturated));
+    resolved_tags[record.tag] = 1;
     if (record.cause == CauseOk) completed_tags[record.tag] = 1;
     if (record.cause == CauseOk) begin
       if (record.busy > record.active || record.busy == 0)
@@ -368,6 +404,7 @@ class gw_tb_env;
       expect_read(RegErrAddr, 0, "ERR_ADDR after clearing ERR_STATUS");
     end
     write(RegIrqStatus, 32'h3, 4'(rng.next()));
+    check_outputs_if_ok();
     abort_hit = 0;
     segment_first_slot = slot_desc.size();
   endtask
@@ -387,10 +424,14 @@ class gw_tb_env;
   endtask
 
   // outputs of layers whose record may be OK or ABORT, checked when it was OK
+  // a later segment can write the same tensor again, so each layer is checked once its
+  // segment is idle and then dropped
   function void check_outputs_if_ok();
+    gw_tb_layer_bytes_t pending[$];
     foreach (plan.outputs_if_ok[i]) begin
       gw_tb_layer_bytes_t layer_bytes = plan.outputs_if_ok[i];
       int wrong;
+      if (!resolved_tags.exists(layer_bytes.tag)) pending.push_back(layer_bytes);
       if (!completed_tags.exists(layer_bytes.tag)) continue;
       foreach (layer_bytes.values[j]) begin
         bit [7:0] value = memory.read_byte(layer_bytes.address + 32'(j));
@@ -403,6 +444,7 @@ class gw_tb_env;
         end
       end
     end
+    plan.outputs_if_ok = pending;
   endfunction
 
   task abort_at(int delay);

@@ -5,7 +5,11 @@ typedef enum int {
   SEG_ERROR,
   SEG_ABORT,
   SEG_RESET,
-  SEG_IDLE_ABORT
+  SEG_IDLE_ABORT,
+  SEG_CHAIN_ERROR,
+  SEG_CHAIN_ABORT,
+  SEG_CHAIN_RESET,
+  SEG_RESUME
 } gw_tb_segment_e;
 
 class gw_tb_rand_segment;
@@ -15,9 +19,10 @@ class gw_tb_rand_segment;
   rand int chain;
   rand int fault;
   rand int second_fault;
+  rand int in_burst;
 
   constraint kind_c {
-    kind inside {[SEG_CLEAN : SEG_IDLE_ABORT]};
+    kind inside {[SEG_CLEAN : SEG_CHAIN_RESET]};
     kind dist {
       SEG_CLEAN := 6,
       SEG_QUEUE_FULL := 1,
@@ -25,14 +30,18 @@ class gw_tb_rand_segment;
       SEG_ERROR := 3,
       SEG_ABORT := 2,
       SEG_RESET := 2,
-      SEG_IDLE_ABORT := 1
+      SEG_IDLE_ABORT := 1,
+      SEG_CHAIN_ERROR := 3,
+      SEG_CHAIN_ABORT := 2,
+      SEG_CHAIN_RESET := 1
     };
   }
 
   constraint count_c {
     kind == SEG_CLEAN -> count inside {[1 : 5]};
     kind == SEG_QUEUE_FULL -> count inside {[9 : 11]};
-    kind == SEG_CHAIN -> count inside {[2 : 3]};
+    kind inside {SEG_CHAIN, SEG_CHAIN_ERROR, SEG_CHAIN_ABORT, SEG_CHAIN_RESET} ->
+        count inside {[2 : 3]};
     kind inside {SEG_ERROR, SEG_ABORT, SEG_RESET} -> count inside {[1 : 4]};
     kind == SEG_IDLE_ABORT -> count == 1;
   }
@@ -48,6 +57,10 @@ class gw_tb_rand_segment;
   constraint chain_c {
     chain inside {[0 : 4]};
     chain dist {0 := 3, 1 := 2, 2 := 1, 3 := 1, 4 := 2};
+
+    // a chain that is run again after an abort must leave its first layer's input intact
+    kind == SEG_CHAIN_ABORT -> chain != 4;
+    in_burst inside {[0 : 1]};
   }
 
   // fault 0 weight code, 1 record, 2 to 5 SLVERR or DECERR on input, weights, records, output
@@ -74,6 +87,13 @@ class gw_tb_rand_seq;
   int refused_count;
   int segment_count[int];
   bit [15:0] next_tag;
+
+  // layers of the current chain, and the positions in it that get a planted fault
+  gw_tb_rand_layer chain_layers[$];
+  int fault_position = -1;
+  int fault_kind;
+  int later_position = -1;
+  int later_kind;
 
   function new(int run_seed);
     seed = run_seed;
@@ -367,19 +387,50 @@ class gw_tb_rand_seq;
     layer.in_ch_pitch = ch_pitch;
     if (!solve_fields(layer)) return null;
     place(layer);
+    chain_layer(layer);
+    return layer;
+  endfunction
+
+  // fill and push a layer of a chain, with its fault when it sits at a fault position
+  function void chain_layer(gw_tb_rand_layer layer);
+    int position = chain_layers.size();
+    int kind = position == fault_position ? fault_kind : position == later_position ? later_kind :
+        -1;
+    if (kind inside {0, 1}) layer.fault = kind + 1;
     fill(layer);
     emit(layer);
+    if (kind >= 2) error_range(layer, kind);
+    chain_layers.push_back(layer);
+  endfunction
+
+  function gw_tb_rand_layer chain_start();
+    gw_tb_rand_layer layer = new_layer();
+    if (!solve_fields(layer)) begin
+      notes.push_back("layer not solved");
+      return null;
+    end
+    place(layer);
+    chain_layer(layer);
     return layer;
+  endfunction
+
+  function int chain_length();
+    case (segment.chain)
+      0: return segment.count;
+      1: return 3;
+      default: return 2;
+    endcase
   endfunction
 
   function void chain_segment();
     gw_tb_rand_layer producer;
     gw_tb_rand_layer second;
     gw_tb_rand_layer reader;
+    chain_layers.delete();
     case (segment.chain)
       // exact chain of two or three layers
       0: begin
-        producer = independent(0);
+        producer = chain_start();
         for (int i = 1; i < segment.count && producer != null; i++)
           producer = consumer(producer.out_width, producer.out_height, producer.out_channels,
                               producer.out_base, producer.out_row_pitch, producer.out_ch_pitch);
@@ -414,11 +465,9 @@ class gw_tb_rand_seq;
         second.out_ch_pitch = ch_pitch;
         second.out_base = base + 32'(producer.out_channels) * ch_pitch;
         place(producer, 0);
-        fill(producer);
-        emit(producer);
+        chain_layer(producer);
         place(second, 0);
-        fill(second);
-        emit(second);
+        chain_layer(second);
         if (total <= 1024)
           reader = consumer(producer.out_width, producer.out_height, total, base, row_pitch,
                             ch_pitch);
@@ -436,18 +485,16 @@ class gw_tb_rand_seq;
         base = allocate(size + 16);
         producer.in_base = base;
         place(producer, 1, 0);
-        fill(producer);
-        emit(producer);
+        chain_layer(producer);
         place(second, 0);
         second.out_base = base + 32'(rng.range(0, 16));
-        fill(second);
-        emit(second);
+        chain_layer(second);
       end
 
       // a reader of some channels or some rows of the output
       default: begin
         int first;
-        producer = independent(0);
+        producer = chain_start();
         if (producer == null) return;
         if (segment.chain == 2 || producer.out_height == 1) begin
           first = rng.range(0, producer.out_channels - 1);
@@ -466,14 +513,27 @@ class gw_tb_rand_seq;
     endcase
   endfunction
 
+  // an input row or column that some written output reads, because stride 2 and pooling can
+  // leave the last ones unread
+  function int used_input(int outputs, int pad, int size, int stride, int kernel_size);
+    for (int attempt = 0; attempt < 20; attempt++) begin
+      int position = stride * rng.range(0, outputs - 1) - pad + rng.range(0, kernel_size - 1);
+      if (position >= 0 && position < size) return position;
+    end
+    return 0;
+  endfunction
+
   function void error_range(gw_tb_rand_layer layer, int kind);
     bit [31:0] address;
     string response = rng.coin() ? "slverr" : "decerr";
     string direction = "read";
+    int rows = layer.pool ? 2 * layer.out_height : layer.out_height;
+    int columns = layer.pool ? 2 * layer.out_width : layer.out_width;
     case (kind)
       2: address = layer.in_base + 32'(rng.range(0, layer.channels - 1)) * layer.in_ch_pitch +
-          32'(rng.range(0, layer.height - 1)) * layer.in_row_pitch +
-          32'(rng.range(0, layer.width - 1));
+          32'(used_input(rows, layer.pad_top, layer.height, layer.stride, layer.kernel_size())) *
+          layer.in_row_pitch +
+          32'(used_input(columns, layer.pad_left, layer.width, layer.stride, layer.kernel_size()));
       3: address = layer.wgt_base + 32'(rng.range(0, int'(layer.wgt_bytes()) - 1));
       4: address = layer.param_base + 32'(rng.range(0, int'(layer.param_bytes()) - 1));
       default: begin
@@ -501,6 +561,38 @@ class gw_tb_rand_seq;
       emit(layer);
       if (kind >= 2) error_range(layer, kind);
     end
+  endfunction
+
+  // a chain with one fault in a producer or a consumer, and sometimes a second in a later layer
+  function void chain_error_segment();
+    int length = chain_length();
+    fault_position = rng.range(0, length - 1);
+    fault_kind = segment.fault;
+    if (segment.second_fault && fault_position + 1 < length) begin
+      later_position = rng.range(fault_position + 1, length - 1);
+      later_kind = rng.range(0, 5);
+    end
+    chain_segment();
+    fault_position = -1;
+    later_position = -1;
+  endfunction
+
+  // the aborted chain pushed again with fresh weights and records, so that every layer reads
+  // and writes the tensors the aborted layers were using and gets new values into them
+  function void resume_segment();
+    segment_count[SEG_RESUME]++;
+    lines.push_back($sformatf("# segment %0d count %0d delay 0", SEG_RESUME, chain_layers.size()));
+    foreach (chain_layers[i]) begin
+      gw_tb_rand_layer layer = chain_layers[i];
+      layer.tag = next_tag++;
+      layer.fault = 0;
+      layer.wgt_base = allocate(layer.wgt_bytes());
+      layer.param_base = allocate(layer.param_bytes());
+      fill_weights(layer);
+      fill_params(layer);
+      emit(layer);
+    end
+    if (rng.coin()) void'(independent(0));
   endfunction
 
   function void draw(int layer_target);
@@ -541,12 +633,25 @@ class gw_tb_rand_seq;
           repeat (segment.count) void'(independent(0));
           lines.push_back($sformatf("reset_at %0d", segment.delay));
         end
-        default: begin
+        SEG_IDLE_ABORT: begin
           lines.push_back("abort_at 0");
           void'(independent(0, QueueWorkLimit));
         end
+        SEG_CHAIN_ERROR: chain_error_segment();
+        SEG_CHAIN_ABORT: begin
+          chain_segment();
+          if (segment.in_burst)
+            lines.push_back($sformatf("abort_in_burst %0d", segment.delay % 1000));
+          else lines.push_back($sformatf("abort_at %0d", segment.delay));
+          lines.push_back("wait_idle");
+          resume_segment();
+        end
+        default: begin
+          chain_segment();
+          lines.push_back($sformatf("reset_at %0d", segment.delay));
+        end
       endcase
-      if (segment.kind != SEG_RESET) lines.push_back("wait_idle");
+      if (!(segment.kind inside {SEG_RESET, SEG_CHAIN_RESET})) lines.push_back("wait_idle");
     end
   endfunction
 

@@ -27,6 +27,7 @@ class gw_tb_scoreboard;
   int unsigned write_count[bit [31:0]];
   bit [31:0] may_low[$];
   bit [31:0] may_high[$];
+  bit may_sorted = 1;
   gw_tb_record_t records[$];
   gw_tb_perf_t util_checks[$];
   gw_tb_perf_t gap_checks[$];
@@ -40,10 +41,40 @@ class gw_tb_scoreboard;
   function void allow(bit [31:0] low, bit [31:0] high);
     may_low.push_back(low);
     may_high.push_back(high);
+    may_sorted = 0;
+  endfunction
+
+  // failed layers can add a range per output row, so the ranges are merged and searched
+  function void sort_ranges();
+    bit [63:0] ranges[$];
+    bit [31:0] low[$];
+    bit [31:0] high[$];
+    foreach (may_low[i]) ranges.push_back({may_low[i], may_high[i]});
+    ranges.sort();
+    foreach (ranges[i]) begin
+      if (high.size() > 0 && longint'(ranges[i][63:32]) <= longint'(high[$]) + 1) begin
+        if (ranges[i][31:0] > high[$]) high[$] = ranges[i][31:0];
+      end else begin
+        low.push_back(ranges[i][63:32]);
+        high.push_back(ranges[i][31:0]);
+      end
+    end
+    may_low = low;
+    may_high = high;
+    may_sorted = 1;
   endfunction
 
   function bit may_write(bit [31:0] address);
-    foreach (may_low[i]) if (address >= may_low[i] && address <= may_high[i]) return 1;
+    int first = 0;
+    int last;
+    if (!may_sorted) sort_ranges();
+    last = may_low.size() - 1;
+    while (first <= last) begin
+      int middle = (first + last) / 2;
+      if (address < may_low[middle]) last = middle - 1;
+      else if (address > may_high[middle]) first = middle + 1;
+      else return 1;
+    end
     return 0;
   endfunction
 
@@ -110,6 +141,7 @@ class gw_tb_scoreboard;
     write_count.delete();
     may_low.delete();
     may_high.delete();
+    may_sorted = 1;
     records.delete();
     util_checks.delete();
     gap_checks.delete();

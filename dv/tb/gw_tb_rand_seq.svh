@@ -57,9 +57,6 @@ class gw_tb_rand_segment;
   constraint chain_c {
     chain inside {[0 : 4]};
     chain dist {0 := 3, 1 := 2, 2 := 1, 3 := 1, 4 := 2};
-
-    // a chain that is run again after an abort must leave its first layer's input intact
-    kind == SEG_CHAIN_ABORT -> chain != 4;
     in_burst inside {[0 : 1]};
   }
 
@@ -639,6 +636,8 @@ class gw_tb_rand_seq;
         end
         SEG_CHAIN_ERROR: chain_error_segment();
         SEG_CHAIN_ABORT: begin
+          // the chain runs again after the abort, so its first layer's input must stay intact
+          if (segment.chain == 4) segment.chain = rng.range(0, 3);
           chain_segment();
           if (segment.in_burst)
             lines.push_back($sformatf("abort_in_burst %0d", segment.delay % 1000));

@@ -19,6 +19,7 @@ class gw_tb_env;
   localparam bit [11:0] RegRecLastBeat = 12'h094;
   localparam bit [11:0] RegRecPop = 12'h098;
   localparam bit [31:0] IdValue = 32'h4757_0100;
+  localparam longint AbortCycles = 8;
 
   localparam int CauseOk = 0;
   localparam int CauseWeightCode = 1;
@@ -50,6 +51,7 @@ class gw_tb_env;
   int record_base;
   int segment_first_slot;
   bit abort_hit;
+  longint abort_cycle = -1;
   bit completed_tags[bit [15:0]];
   bit resolved_tags[bit [15:0]];
   gw_tb_rec_regs_t record_of_desc[int];
@@ -396,6 +398,7 @@ class gw_tb_env;
       polls++;
     end while ((value[0] || value[1]) && polls < 10000);
     if (value[1:0] != 0) gw_tb_log::error($sformatf("STATUS %08h does not go idle", value));
+    check_no_burst_after_abort();
     read(RegErrStatus, value);
     if (value != 0) begin
       write(RegErrStatus, 32'h3f, 4'(rng.next()));
@@ -419,6 +422,7 @@ class gw_tb_env;
     record_base += segment_first_slot;
     segment_first_slot = 0;
     abort_hit = 0;
+    abort_cycle = -1;
     reset(rng.range(2, 12), rng.coin());
     write(RegIrqEnable, 32'h3);
   endtask
@@ -451,6 +455,7 @@ class gw_tb_env;
     while (cycle < last_push_cycle + delay) @(posedge apb_vif.clk);
     sample_abort();
     write(RegCtrl, 32'h1, 4'(rng.next()));
+    abort_cycle = cycle;
   endtask
 
   // abort at the first cycle inside a write burst, or after a long wait without one
@@ -461,7 +466,20 @@ class gw_tb_env;
     while (monitor.write_beat == 0 && cycle - start < 200000) @(posedge apb_vif.clk);
     sample_abort();
     write(RegCtrl, 32'h1, 4'(rng.next()));
+    abort_cycle = cycle;
   endtask
+
+  // every accepted layer is aborted or cancelled, so no burst may start once the abort is in
+  function void check_no_burst_after_abort();
+    if (abort_cycle < 0) return;
+    if (monitor.last_new_ar > abort_cycle + AbortCycles)
+      gw_tb_log::error($sformatf("read burst started at cycle %0d after the abort at %0d",
+                                 monitor.last_new_ar, abort_cycle));
+    if (monitor.last_new_aw > abort_cycle + AbortCycles)
+      gw_tb_log::error($sformatf("write burst started at cycle %0d after the abort at %0d",
+                                 monitor.last_new_aw, abort_cycle));
+    abort_cycle = -1;
+  endfunction
 
   function void sample_abort();
     if (monitor.write_beat != 0) coverage.sample_event(2);
@@ -509,6 +527,7 @@ class gw_tb_env;
       polls++;
     end
     if (!monitor.quiet()) gw_tb_log::error("AXI transactions still outstanding at the end");
+    check_no_burst_after_abort();
     read(RegStatus, status);
     if (status[11:0] != 0) gw_tb_log::error($sformatf("STATUS %08h at the end", status));
     check_targets();

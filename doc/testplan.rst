@@ -137,11 +137,20 @@ Failed and cancelled layers
 When a layer fails, the testbench checks the specification's drain rules on
 top of the records. When the failing layer's record is read and every later
 accepted layer is to be cancelled, no AXI transaction may be outstanding and
-``STATUS.DRAINING`` must be clear. Every byte that a failed or cancelled layer
-may write lies in its output rows, so a write into the pitch gaps of its
-tensor fails the test. The outputs of layers that completed before the
-failure are compared once their segment is idle, before a later segment can
-write the same tensor again.
+``STATUS.DRAINING`` must be clear. After an abort from the stimulus file, no
+read or write address may be raised as a new request more than eight cycles
+after the ``CTRL`` write, because every accepted layer is then aborted or
+cancelled. Every byte that a failed or cancelled layer may write lies in its
+output rows, so a write into the pitch gaps of its tensor fails the test. The
+outputs of layers that completed before the failure are compared once their
+segment is idle, before a later segment can write the same tensor again.
+
+After a chain is aborted, the random runs clear ``ERR_STATUS`` and push the
+same chain again with new tags, weight blobs and parameter tables, and
+sometimes one more independent layer. The new layers read and write the
+tensors that the aborted layers were using, so a consumer that read its
+producer's output too early would see the values left by the abort. Their
+outputs are compared byte for byte with the model at the end of the run.
 
 The saturation count of a failed or cancelled layer depends on how far it
 ran, so it is checked against two bounds:

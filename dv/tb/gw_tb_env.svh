@@ -427,9 +427,8 @@ class gw_tb_env;
     write(RegIrqEnable, 32'h3);
   endtask
 
-  // outputs of layers whose record may be OK or ABORT, checked when it was OK
-  // a later segment can write the same tensor again, so each layer is checked once its
-  // segment is idle and then dropped
+  // outputs of layers whose record may be OK or ABORT, checked when it was OK. Each is checked
+  // when its segment is idle and then dropped, because a later segment can write it again.
   function void check_outputs_if_ok();
     gw_tb_layer_bytes_t pending[$];
     foreach (plan.outputs_if_ok[i]) begin

@@ -211,6 +211,8 @@ class Expectation:
                 continue
             head = tokens[0]
             if head == "#" and len(tokens) > 2 and tokens[1] == "segment":
+                if not tokens[2].isdigit():
+                    raise ValueError(f"drawing failed: {line}")
                 segment = Segment(int(tokens[2]))
                 slots = 0
                 self.actions.append(line)

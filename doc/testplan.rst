@@ -86,7 +86,7 @@ table names only the cases that aim at a feature.
        completes intact, a failing layer queued between a producer and its
        consumer, a failing producer of a concatenated tensor
      - ``err_chain_consumer_read``, ``err_chain_consumer_weight``,
-       ``err_chain_producer_write``, ``err_chain_concat_param``,
+       ``err_chain_between_write``, ``err_chain_concat_param``,
        ``abort_chain_consumer``, random runs (chain error, chain abort and
        chain reset segments)
    * - A failing producer whose output a queued layer reads, the error of an

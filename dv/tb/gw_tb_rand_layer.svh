@@ -334,12 +334,20 @@ class gw_tb_rand_layer;
         if (rng.coin()) words[8][9:0] = 10'(rng.range(1, 2));
         else words[8][25:16] = 10'(rng.range(1, 2));
       end
-      8: words[rng.range(0, 3)] = 32'hffff_ffff - 32'(rng.range(0, 64));
+      // the range must end past the top, so the base depends on its length
+      8: begin
+        int index = rng.range(0, 3);
+        longint sizes[4] = '{in_bytes(), out_bytes(), wgt_bytes(), param_bytes()};
+        if (sizes[index] < 2) index = 2;
+        words[index] = 32'(64'h1_0000_0000 - sizes[index] + rng.range(1, sizes[index] > 64 ? 64 :
+                                                                        int'(sizes[index]) - 1));
+      end
       9: begin
         case (rng.range(0, 2))
           0: words[1] = words[0];
           1: words[1] = words[2] + 32'(rng.range(0, 15));
-          default: words[1] = words[3] - 32'(rng.range(0, 15));
+          default: words[1] = words[3] - 32'(rng.range(0, out_bytes() > 16 ? 15 :
+                                                        int'(out_bytes()) - 1));
         endcase
       end
       default: ;

@@ -54,8 +54,9 @@ table says decimal. Lines starting with ``#`` are comments.
        any value, such as the output of a failed layer.
    * - ``record TAG CAUSE SAT``
      - The next expected completion record: tag (hex), cause and saturation
-       count (decimal). A count of ``-`` is not checked, as for failed and
-       cancelled layers, whose count depends on timing.
+       count (decimal). For a cause other than OK the count is an upper bound,
+       because the count of a failed or cancelled layer depends on timing, and
+       a count of ``-`` is not checked.
    * - ``abort_at N``
      - Write ``CTRL.ABORT`` N cycles after the last push (decimal).
    * - ``abort_in_burst N``
@@ -71,7 +72,8 @@ table says decimal. Lines starting with ``#`` are comments.
      - The next record belongs to a layer pushed before an ``abort_at``. It
        is either OK with saturation count SAT, ABORT, or CANCELLED after an
        ABORT record, so the records of such a group read as OK records, one
-       ABORT and CANCELLED records, in that order.
+       ABORT and CANCELLED records, in that order. SAT bounds the count of an
+       ABORT or CANCELLED record.
    * - ``out_ok TAG ADDR BYTES``
      - Expected final memory content of layer TAG, checked only when its
        record was OK. A ``may_write`` range must cover the bytes.
@@ -100,8 +102,11 @@ Checks
 ------
 
 Records are read from ``REC_INFO`` and the registers after it, popped, and
-matched in push order against the ``record`` lines. The tag, the cause and the
-saturation count must all match. A push refused with check 1 while the
+matched in push order against the ``record`` lines. The tag and the cause
+must match. The saturation count must match for OK records and must not exceed
+the expected bound for the others, and a record with ``REC_BUSY`` zero must
+have a count of zero. The bound is given in the test plan, section "Failed and
+cancelled layers". A push refused with check 1 while the
 expected record at its place has cause CANCELLED stands for that record,
 because the layer came after a failing one. Other refusals fail the test unless
 ``push_expect`` names them.
@@ -112,6 +117,14 @@ hold the tag and cause. ``ERR_ADDR`` must be the address of a burst that got
 the error response for SLVERR and DECERR, and zero otherwise. ``irq_done`` and
 ``irq_error`` must equal the status bits under their enables, and they may
 fall only after a write to ``IRQ_STATUS`` or ``IRQ_ENABLE``.
+
+When the failing record is read and every later accepted layer is to be
+cancelled, no AXI transaction may be outstanding and ``STATUS.DRAINING`` must be
+clear. After an ``abort_at`` or ``abort_in_burst`` write to ``CTRL``, no AR or
+AW valid may rise more than eight cycles later. The ``out_ok`` bytes of the
+layers before each ``wait_idle`` are compared when the block goes idle, before
+later layers can overwrite them, and again at the end. A failed layer may write
+only inside its own output rows.
 
 A byte in both an ``out`` and a ``may_write`` range may be written any number
 of times, and only its value at the end is checked. At the end the testbench
@@ -147,13 +160,6 @@ Memory that no ``mem`` line gives reads as a function of its address alone, so
 it does not change between runs or seeds. When ``rst_n`` is low, the memory
 model drops every transaction in flight, including writes not yet answered,
 and keeps the memory content.
-
-Two plusargs of the memory model tighten its checks, and a case selects them
-with its ``plusargs`` key. ``+dependent_ready`` makes the model take AR only
-while no R beat waits, AW only while no B response waits, and W only for an
-accepted AW, so a block that held an address handshake on a data or response
-handshake would hang. ``+read_words_check`` fails a read of any 16-byte word
-that holds no byte of a pushed layer's input, weight blob or parameter table.
 
 Directed tests
 --------------
@@ -286,6 +292,18 @@ except a reset ends with ``wait_idle``.
        or inside the first write burst after up to 1,000 cycles.
    * - reset
      - One to four layers and a reset 0 to 6,000 cycles after the last push.
+   * - chain error
+     - A chain as above with one fault in the producer or the consumer
+       (illegal weight code, malformed record, or SLVERR or DECERR on input,
+       weights, records or output), and in one segment of four a second fault
+       in a later layer.
+   * - chain abort
+     - A chain as above and an abort 0 to 6,000 cycles after the last push or
+       inside the first write burst. A resume segment follows, which pushes
+       the same chain again with new tags, weights and records over the same
+       tensors, and in one of two cases one more independent layer.
+   * - chain reset
+     - A chain as above and a reset 0 to 6,000 cycles after the last push.
    * - idle abort
      - An abort with nothing in flight and a push that is refused with
        check 1.
@@ -296,7 +314,9 @@ are cancelled, or refused with check 1 once the error is logged, which the
 testbench accepts in place of the CANCELLED record. An abort can reach any
 layer of its segment, so those layers get ``record_abort`` and ``out_ok``
 lines. Memory is allocated afresh for every tensor with 48 bytes between
-tensors, so an error range touches only the layer it was drawn for.
+tensors, so an error range touches only the layer it was drawn for. Input
+error bytes are drawn from rows and columns that a written output reads,
+because stride 2 and pooling leave the last ones unread.
 
 Plusargs
 --------
@@ -324,6 +344,14 @@ Plusargs
    * - ``+rd_min=N``, ``+rd_max=N``, ``+wr_min=N``, ``+wr_max=N``,
        ``+stall=N``, ``+timeout=N``
      - Override the memory model and the watchdog.
+   * - ``+dependent_ready``
+     - The memory model takes AR only while no R beat waits, AW only while no
+       B response waits, and W only for an accepted AW, so a block that held
+       an address handshake on a data or response handshake would hang. A
+       case selects it with its ``plusargs`` key.
+   * - ``+read_words_check``
+     - Fail a read of any 16-byte word that holds no byte of a pushed layer's
+       input, weight blob or parameter table.
 
 Running
 -------

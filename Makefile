@@ -21,7 +21,7 @@ UNIT_TESTS :=
 -include formal/formal.mk
 
 .PHONY: all ci lint elab test unit model-test top-test reduced-test soak accuracy perf coverage formal mutants \
-	synth synth-timing pnr synth-reduced gate gate-netlist gate-test gate-reset clean
+	synth synth-timing pnr synth-reduced gate gate-test gate-reset clean
 
 all: ci
 
@@ -88,44 +88,41 @@ synth-timing:
 pnr:
 	$(MAKE) -C syn pnr
 
-# gate level on the reduced configuration's synthesized netlist
+# gate level on the reduced configuration's synthesized netlist, in Icarus with the platform's
+# cell models. Builds and runs are capped at GATE_MEM_KB of virtual memory because the machine
+# is shared with synthesis and layout jobs.
 GATE := $(BUILD)/gate
 GATE_SYN := $(BUILD)/syn/results/asap7/grasswren/reduced
-CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-FAKERAM := dv/gate/fakeram7_256x256.v dv/gate/fakeram7_64x256.v
+GATE_NETLIST := $(GATE_SYN)/1_2_yosys.v
+GATE_MEM_KB ?= 12000000
+GATE_CASE := reduced_gate_conv3x3
+CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+FAKERAM := dv/gate/gw_gate_fakeram.v dv/gate/fakeram7_256x256.v dv/gate/fakeram7_64x256.v
 
 gate: gate-test gate-reset
 
 synth-reduced:
 	$(MAKE) -C syn synth VARIANT=reduced
 
-$(GATE_SYN)/1_2_yosys.v:
+$(GATE_NETLIST):
 	$(MAKE) synth-reduced
 
-$(GATE)/gw_top_gate.v: $(GATE_SYN)/1_2_yosys.v dv/gate/gate_netlist.tcl
+# one four-lane layer from APB push to the written output, checked against the model
+gate-test: $(GATE_NETLIST)
+	mkdir -p $(GATE)/case
+	$(PYTHON) dv/model/gen.py dv/tests/cases/reduced/$(GATE_CASE).json $(GATE)/case
+	$(PYTHON) dv/gate/gate_case.py $(GATE)/case/stim.txt $(GATE)/case
+	ulimit -v $(GATE_MEM_KB) && iverilog -g2012 -o $(GATE)/case.vvp -s tb_gate_case \
+	  dv/gate/tb_gate_case.v $(FAKERAM) $< $(CELL_MODELS)
+	ulimit -v $(GATE_MEM_KB) && vvp -n $(GATE)/case.vvp +case=$(GATE)/case | tee $(GATE)/case.log
+	grep -q '^TEST PASSED' $(GATE)/case.log
+
+# every flop and macro starting unknown
+gate-reset: $(GATE_NETLIST)
 	mkdir -p $(GATE)
-	$(MAKE) -s -C syn files
-	$(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk SYN_DIR=$(ROOT)/syn \
-	  SYN_BUILD=$(BUILD)/syn WORK_HOME=$(BUILD)/syn FLOW_VARIANT=reduced print-WC_LIB_FILES \
-	  | sed -n 's/^WC_LIB_FILES: //p' > $(GATE)/libs.txt
-	test -s $(GATE)/libs.txt
-	GATE_LIBS="$$(cat $(GATE)/libs.txt)" GATE_DIR=$(ROOT)/dv/gate GATE_NETLIST=$< GATE_OUT=$@ \
-	  yosys -q -l $(GATE)/netlist.log -c dv/gate/gate_netlist.tcl
-
-gate-netlist: $(GATE)/gw_top_gate.v
-
-# the class-based testbench on the netlist, one four-lane case; the define only gives the
-# build its own folder
-gate-test: $(GATE)/gw_top_gate.v
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --cases dv/tests/cases/reduced --define GW_GATE_NETLIST \
-	  --design $(GATE)/gw_top_gate.v $(addprefix --design ,$(FAKERAM)) reduced_conv3x3_c4
-
-# every flop and macro starting unknown, with the platform's cell models
-gate-reset: $(GATE_SYN)/1_2_yosys.v
-	mkdir -p $(GATE)
-	iverilog -g2012 -o $(GATE)/reset_x.vvp -s tb_reset_x dv/gate/tb_reset_x.v $(FAKERAM) \
-	  $< $(wildcard $(CELL_MODELS)/asap7sc7p5t_*.v)
-	vvp -n $(GATE)/reset_x.vvp | tee $(GATE)/reset_x.log
+	ulimit -v $(GATE_MEM_KB) && iverilog -g2012 -o $(GATE)/reset_x.vvp -s tb_reset_x \
+	  dv/gate/tb_reset_x.v $(FAKERAM) $< $(CELL_MODELS)
+	ulimit -v $(GATE_MEM_KB) && vvp -n $(GATE)/reset_x.vvp | tee $(GATE)/reset_x.log
 	grep -q '^TEST PASSED' $(GATE)/reset_x.log
 
 clean:

@@ -1,22 +1,23 @@
+// the netlist names the macro, and the model behind it is shared
 module fakeram7_256x256 (
     input clk,
     input ce_in,
     input we_in,
     input [7:0] addr_in,
     input [255:0] wd_in,
-    output reg [255:0] rd_out
+    output [255:0] rd_out
 );
 
-  reg [255:0] mem[0:255];
-
-  always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
-    end
-  end
+  gw_gate_fakeram #(
+      .ADDR_BITS(8),
+      .DATA_BITS(256)
+  ) u_ram (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
+  );
 
 endmodule

@@ -15,6 +15,8 @@ from pathlib import Path
 
 WINDOW_BYTES = 1 << 16
 DESC_WORDS = 12
+LAYER_WORDS = DESC_WORDS + 3
+MAX_LAYERS = 8
 
 # the testbench serves memory with its own fixed latency and never stalls
 IGNORED = {"seed", "rd_latency", "wr_latency", "stall"}
@@ -57,7 +59,7 @@ def read_stim(path):
             raise ValueError(f"line {number}: '{kind}' is not supported at gate level")
     if timeout is None:
         raise ValueError("no timeout given")
-    if not layers or len(layers) != len(records):
+    if not layers or len(layers) != len(records) or len(layers) > MAX_LAYERS:
         raise ValueError(f"{len(layers)} descriptors and {len(records)} records")
     return memory, expected, layers, records, timeout
 
@@ -95,6 +97,7 @@ def main():
     words = [base, timeout, len(layers)]
     for desc, (tag, cause, saturated) in zip(layers, records):
         words += desc + [tag, cause, saturated]
+    words += [0] * (MAX_LAYERS - len(layers)) * LAYER_WORDS
     args.outdir.mkdir(parents=True, exist_ok=True)
     (args.outdir / "case.hex").write_text("".join(f"{word:08x}\n" for word in words))
     write_image(args.outdir / "mem.hex", memory, base)

@@ -161,7 +161,7 @@ module tb_gate_case;
   reg out_of_reset;
   reg [8*512-1:0] case_dir;
 
-  // inputs change just after the edge, so the design never races the bench
+  // inputs change 0.1 ns after the edge to keep the zero-delay cells from racing the bench
   assign #0.1 rst_n = rst_n_q;
   assign #0.1 paddr = paddr_q;
   assign #0.1 psel = psel_q;

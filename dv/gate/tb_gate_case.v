@@ -12,6 +12,7 @@ module tb_gate_case;
   localparam integer APB_WAITS_MAX = 64;
   localparam integer POLL_CYCLES = 32;
   localparam integer REPORT_LIMIT = 20;
+  localparam integer PROGRESS_CYCLES = 100;
 
   localparam [11:0] REG_ID = 12'h000;
   localparam [11:0] REG_STATUS = 12'h008;
@@ -266,7 +267,9 @@ module tb_gate_case;
 
     if (out_of_reset && ^{pready, pslverr, m_axi_awvalid, m_axi_wvalid, m_axi_arvalid,
                           m_axi_bready, m_axi_rready, irq_done, irq_error} === 1'bx) begin
-      fail_note($sformatf("cycle %0d: control output unknown", cycle));
+      fail_note($sformatf("cycle %0d: unknown control output, pready %b pslverr %b awvalid %b wvalid %b arvalid %b bready %b rready %b irq %b%b",
+                          cycle, pready, pslverr, m_axi_awvalid, m_axi_wvalid, m_axi_arvalid,
+                          m_axi_bready, m_axi_rready, irq_done, irq_error));
     end
   end
 
@@ -287,9 +290,13 @@ module tb_gate_case;
     end
   endfunction
 
-  // watchdog
+  // watchdog and progress
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (cycle % PROGRESS_CYCLES == 0) begin
+      $display("cycle %0d", cycle);
+      $fflush;
+    end
     if (cycle > timeout) begin
       $display("TEST FAILED: no completion within %0d cycles", timeout);
       $finish;

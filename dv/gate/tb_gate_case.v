@@ -277,8 +277,12 @@ module tb_gate_case;
     input string message;
     begin
       failures = failures + 1;
-      if (failures <= REPORT_LIMIT) begin
-        $display("ERROR %0s", message);
+      $display("ERROR %0s", message);
+
+      // a gate-level run that has gone wrong is slow to reach the watchdog, so it stops here
+      if (failures >= REPORT_LIMIT) begin
+        $display("TEST FAILED: stopped after %0d errors", failures);
+        $finish;
       end
     end
   endtask

@@ -99,6 +99,12 @@ GATE_CASE := reduced_gate_conv3x3
 CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 FAKERAM := dv/gate/gw_gate_fakeram.v dv/gate/fakeram7_256x256.v dv/gate/fakeram7_64x256.v
 
+# The layer test starts every flop at zero. From X, two registers of the compute walker
+# without a reset (the registered plan and the row counter) stay unknown where either value
+# works in silicon. The start from X is checked by gate-reset.
+ZERO_START_MODELS := dv/gate/gw_gate_dff_zero.v dv/gate/DFFHQx4_ASAP7_75t_R.v \
+	$(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_MODELS))
+
 gate: gate-test gate-reset
 
 synth-reduced:
@@ -113,7 +119,7 @@ gate-test: $(GATE_NETLIST)
 	$(PYTHON) dv/model/gen.py dv/tests/cases/reduced/$(GATE_CASE).json $(GATE)/case
 	$(PYTHON) dv/gate/gate_case.py $(GATE)/case/stim.txt $(GATE)/case
 	ulimit -v $(GATE_MEM_KB) && iverilog -g2012 -o $(GATE)/case.vvp -s tb_gate_case \
-	  dv/gate/tb_gate_case.v $(FAKERAM) $< $(CELL_MODELS)
+	  dv/gate/tb_gate_case.v $(FAKERAM) $< $(ZERO_START_MODELS)
 	ulimit -v $(GATE_MEM_KB) && vvp -n $(GATE)/case.vvp +case=$(GATE)/case | tee $(GATE)/case.log
 	grep -q '^TEST PASSED' $(GATE)/case.log
 

@@ -156,9 +156,14 @@ module gw_seq_compute
 
   // The plan of the current layer is registered, because the four-way select would
   // otherwise sit in front of every walker decision. A layer starts one cycle after its
-  // plan is published.
+  // plan is published. The idle state compares p.layer before p holds the new plan, so p
+  // is reset to keep that compare known.
   always_ff @(posedge clk) begin
-    p <= plans[cur[PLAN_W-1:0]];
+    if (!rst_n) begin
+      p <= '0;
+    end else begin
+      p <= plans[cur[PLAN_W-1:0]];
+    end
   end
 
   assign is_1x1 = (p.kernel == KERNEL_1X1);
@@ -227,6 +232,7 @@ module gw_seq_compute
       slot_push <= 1'b0;
       ramp_shift <= '0;
       ramp_full <= 1'b0;
+      row <= '0;
     end else begin
       slot_push <= 1'b0;
       if (seg_ready) begin

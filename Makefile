@@ -21,7 +21,7 @@ UNIT_TESTS :=
 -include formal/formal.mk
 
 .PHONY: all ci lint elab test unit model-test top-test reduced-test soak accuracy perf coverage formal mutants \
-	synth synth-timing pnr synth-reduced gate gate-netlist gate-test gate-reset clean
+	synth synth-timing pnr pnr-unit synth-reduced gate gate-netlist gate-test gate-reset clean
 
 all: ci
 
@@ -87,6 +87,10 @@ synth-timing:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+# one layout unit of syn/units.mk
+pnr-unit:
+	$(MAKE) -C syn pnr-unit UNIT=$(UNIT)
 
 # gate level on the reduced configuration's synthesized netlist
 GATE := $(BUILD)/gate

@@ -6,7 +6,7 @@ FLOW := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk \
 	SYN_DIR=$(SYN_DIR) SYN_BUILD=$(BUILD) WORK_HOME=$(BUILD) FLOW_VARIANT=$(VARIANT)
 export TMPDIR ?= /tmp
 
-.PHONY: files synth synth-timing pnr pnr-report
+.PHONY: files synth synth-timing pnr pnr-unit pnr-check-unit pnr-files pnr-layout pnr-report
 
 files:
 	mkdir -p $(BUILD)
@@ -35,15 +35,44 @@ synth-timing:
 	sta -no_init -exit $(SYN_DIR)/timing.tcl > "$$reports/synth_timing.log" && \
 	python3 $(SYN_DIR)/timing_summary.py "$$reports/synth_timing.rpt"
 
-# layout runs the reduced configuration, see the README
-PNR_VARIANT := reduced
-PNR_FLOW = $(FLOW) FLOW_VARIANT=$(PNR_VARIANT)
+# Layout runs the reduced configuration unit by unit, see the README. Every unit
+# is laid out before any is reported, so one failing unit does not hide the rest.
+include $(SYN_DIR)/units.mk
+UNIT_FLOW = $(FLOW) FLOW_VARIANT=$(UNIT)
+UNIT_MODULE = $(patsubst %_flat,%,$(UNIT))
+UNIT_SOURCE = $(wildcard $(ROOT)/rtl/*/$(UNIT_MODULE).sv)
+UNIT_LISTS = pkg/pkg.f if/if.f lib/lib.f $(notdir $(patsubst %/,%,$(dir $(UNIT_SOURCE))))/$(notdir $(patsubst %/,%,$(dir $(UNIT_SOURCE)))).f
+UNIT_WRAPPER = $(wildcard $(SYN_DIR)/wrap/$(UNIT).sv)
 
-pnr: files
-	$(PNR_FLOW)
-	$(MAKE) pnr-report
+pnr:
+	status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) pnr-layout UNIT=$$unit || status=1; done; \
+	for unit in $(PNR_UNITS); do $(MAKE) pnr-report UNIT=$$unit || status=1; done; \
+	exit $$status
 
-pnr-report:
-	$(PNR_FLOW) print-RESULTS_DIR print-REPORTS_DIR print-LOG_DIR print-WC_LIB_FILES \
-	  print-BC_LIB_FILES > $(BUILD)/pnr_$(PNR_VARIANT)_vars.txt
-	python3 $(SYN_DIR)/pnr_report.py $(BUILD)/pnr_$(PNR_VARIANT)_vars.txt
+pnr-unit:
+	status=0; \
+	$(MAKE) pnr-layout || status=1; \
+	$(MAKE) pnr-report || status=1; \
+	exit $$status
+
+pnr-check-unit:
+	@if [ -z "$(filter $(UNIT),$(PNR_UNITS))" ] || [ -z "$(UNIT_SOURCE)" ]; then \
+	  echo "pnr: '$(UNIT)' is not a layout unit of units.mk" >&2; exit 1; \
+	fi
+
+# the unit's own folder with the packages, interfaces and library, and its wrapper
+pnr-files: pnr-check-unit
+	mkdir -p $(BUILD)
+	cd $(ROOT)/rtl && for list in $(UNIT_LISTS); do \
+	  sed "s#^#$(ROOT)/rtl/$$(dirname $$list)/#" $$list; \
+	done > $(BUILD)/files_$(UNIT).txt
+	$(if $(UNIT_WRAPPER),echo $(UNIT_WRAPPER) >> $(BUILD)/files_$(UNIT).txt)
+
+pnr-layout: pnr-files
+	$(UNIT_FLOW)
+
+pnr-report: pnr-check-unit
+	$(UNIT_FLOW) print-RESULTS_DIR print-REPORTS_DIR print-LOG_DIR print-WC_LIB_FILES \
+	  print-BC_LIB_FILES > $(BUILD)/pnr_$(UNIT)_vars.txt
+	python3 $(SYN_DIR)/pnr_report.py --unit $(UNIT) $(BUILD)/pnr_$(UNIT)_vars.txt

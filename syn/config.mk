@@ -31,7 +31,18 @@ export PLACE_DENSITY = 0.55
 export NUM_CORES ?= $(shell nproc)
 
 # reduced layout configuration
+GW_REDUCED_DEFINES = -DGW_LANES=4 -DGW_ACT_WORDS=2048 -DGW_WGT_WORDS=256 -DGW_OBUF_WORDS=256
 ifeq ($(FLOW_VARIANT),reduced)
-export GW_DEFINES = -DGW_LANES=4 -DGW_ACT_WORDS=2048 -DGW_WGT_WORDS=256 -DGW_OBUF_WORDS=256
+export GW_DEFINES = $(GW_REDUCED_DEFINES)
+export SYNTH_MEMORY_MAX_BITS = 8192
+endif
+
+# one layout unit of the reduced configuration, named by the variant
+include $(dir $(lastword $(MAKEFILE_LIST)))units.mk
+GW_UNIT := $(filter $(FLOW_VARIANT),$(PNR_UNITS))
+ifneq ($(GW_UNIT),)
+export DESIGN_NAME = $(GW_UNIT)
+export VERILOG_FILES = $(shell cat $(SYN_BUILD)/files_$(GW_UNIT).txt)
+export GW_DEFINES = $(GW_REDUCED_DEFINES)
 export SYNTH_MEMORY_MAX_BITS = 8192
 endif

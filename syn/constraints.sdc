@@ -1,10 +1,8 @@
-current_design gw_top
-
 set clk_period 2083
 create_clock -name core_clock -period $clk_period [get_ports clk]
 
-# the APB bridge and the AXI fabric run on the same clock, so every port
-# gets a budget of a fifth of the period on the far side
+# The APB bridge, the AXI fabric and the neighbours of a layout unit run on the
+# same clock, so every port gets a budget of a fifth of the period on the far side.
 set io_max [expr {$clk_period * 0.2}]
 set io_min 20
 

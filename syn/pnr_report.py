@@ -56,6 +56,36 @@ def drc_report_count(text):
     return len(re.findall(r"^\s*violation type:", text, re.MULTILINE))
 
 
+def synth_cells(text, top):
+    """Cells after synthesis, submodules included."""
+    head, sep, hierarchy = text.partition("=== design hierarchy ===")
+    if sep:
+        found = re.search(r"^\s*(\d+)\s+\S+\s+" + re.escape(top) + r"\s*$", hierarchy, re.MULTILINE)
+    else:
+        found = re.search(r"^=== " + re.escape(top) + r" ===\n(?:.*\n)*?\s*(\d+)\s+\S+\s+cells\s*$",
+                          head, re.MULTILINE)
+    return int(found.group(1)) if found else None
+
+
+def step_usage(log_dir):
+    """Seconds and peak kilobytes of every flow step, from the logs' time lines."""
+    usage = {}
+    pattern = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.",
+                         re.MULTILINE)
+    for path in sorted(Path(log_dir).glob("*.log")):
+        for hours, minutes, seconds, peak in pattern.findall(path.read_text(errors="replace")):
+            elapsed = int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+            total, most = usage.get(path.stem, (0.0, 0))
+            usage[path.stem] = (total + elapsed, max(most, int(peak)))
+    return usage
+
+
+def clock_period(sdc_text, port):
+    found = re.search(r"^create_clock\s.*-period\s+([\d.]+)\s.*get_ports\s+\{?" + re.escape(port) + r"\}?\]",
+                      sdc_text, re.MULTILINE)
+    return float(found.group(1)) if found else None
+
+
 def port_names(text):
     ports = {}
     for direction, name in re.findall(r"^CHECK port (\w+) (\S+)$", text, re.MULTILINE):
@@ -89,7 +119,9 @@ def covered(name, patterns):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("vars", help="file of NAME: VALUE lines printed by the flow")
+    parser.add_argument("--unit", required=True, help="layout top")
     parser.add_argument("--clock-port", default="clk")
+    parser.add_argument("--period", type=float, default=2083.0, help="clock period in ps")
     args = parser.parse_args()
 
     flow = read_vars(args.vars)
@@ -108,6 +140,7 @@ def main():
     logs = Path(flow["LOG_DIR"])
 
     needed = [
+        reports / "synth_stat.txt",
         results / "6_final.odb",
         results / "6_final.sdc",
         results / "6_final.spef",
@@ -121,6 +154,18 @@ def main():
         for path in missing:
             print(f"FAIL missing {path}")
         return 1
+
+    # synthesis, runtime and memory
+    cells = synth_cells((reports / "synth_stat.txt").read_text(errors="replace"), args.unit)
+    if cells is None:
+        failures.append(f"synth_stat.txt gives no cell count for {args.unit}")
+    figures["cells after synthesis"] = cells
+    usage = step_usage(logs)
+    for step in ("1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route", "6_report"):
+        if step not in usage:
+            failures.append(f"{step}.log has no elapsed time and peak memory")
+    figures["runtime (min)"] = f"{sum(total for total, _ in usage.values()) / 60:.1f}"
+    figures["peak memory (GB)"] = f"{max((most for _, most in usage.values()), default=0) / 1e6:.2f}"
 
     # flow reports
     finish = (reports / "6_finish.rpt").read_text(errors="replace")
@@ -176,21 +221,29 @@ def main():
         failures.append(f"{checks['unrouted_nets']} nets are not routed")
     for corner in ("WC", "BC"):
         for kind in ("setup", "hold"):
+            for measure in ("ws", "tns"):
+                key = f"{kind}_{measure} {corner}"
+                if key in checks and number(key) is None:
+                    failures.append(f"{key} unparsed: {checks[key]}")
             slack = number(f"{kind}_ws {corner}")
             if slack is None:
-                if f"{kind}_ws {corner}" in checks:
-                    failures.append(f"{kind} slack at {corner} unparsed: {checks[f'{kind}_ws {corner}']}")
                 continue
             figures[f"worst {kind} slack {corner} (ps)"] = slack
-            figures[f"total negative {kind} slack {corner} (ps)"] = checks.get(f"{kind}_tns {corner}")
+            figures[f"total negative {kind} slack {corner} (ps)"] = number(f"{kind}_tns {corner}")
             if slack < 0:
                 failures.append(f"negative {kind} slack at {corner}: {slack} ps")
     for key in ("signal_nets", "unrouted_nets", "cells", "macros", "die_um"):
         if key in checks:
             figures[key] = checks[key]
 
-    # separate minimum and maximum delays on every port
+    # clock, and separate minimum and maximum delays on every port
     if check_sdc.exists():
+        period = clock_period(check_sdc.read_text(), args.clock_port)
+        figures["clock period (ps)"] = period
+        if period is None:
+            failures.append(f"no clock on port {args.clock_port}")
+        elif abs(period - args.period) > 0.01:
+            failures.append(f"clock period {period} ps, not {args.period} ps")
         delays = port_delays(check_sdc.read_text())
         ports = port_names(run.stdout)
         if not ports:
@@ -211,6 +264,7 @@ def main():
     else:
         failures.append("openroad check wrote no SDC")
 
+    print(f"unit: {args.unit}")
     for name, value in figures.items():
         print(f"{name}: {value}")
     for failure in failures:

@@ -23,3 +23,21 @@ PNR_UNITS = \
 	gw_wgt_flat \
 	gw_act_buf_store \
 	gw_csr_flat
+
+# Die edge in micrometres for units whose ports, not their cells, set the size. The
+# pins are placed on M4 and M5 two tracks apart, about ten to the micrometre of die
+# edge, and each edge below holds the ports with a quarter to spare. The other units
+# take their die from CORE_UTILIZATION.
+gw_seq_fetch_DIE = 90
+gw_seq_write_DIE = 90
+gw_seq_compute_DIE = 90
+gw_seq_act_DIE = 100
+gw_seq_plan_DIE = 50
+gw_seq_hazard_DIE = 130
+gw_act_buf_issue_DIE = 45
+gw_act_buf_line_DIE = 66
+gw_mult_bank_flat_DIE = 66
+gw_post_params_flat_DIE = 90
+gw_pe_lane_DIE = 85
+gw_dma_rd_flat_DIE = 36
+gw_wgt_flat_DIE = 150

@@ -2,42 +2,44 @@
 # layout top, which is the module itself or its wrapper in wrap/ where the module has
 # interface ports. A module that repeats is laid out once.
 PNR_UNITS = \
-	gw_seq_track \
-	gw_seq_fetch \
-	gw_seq_write \
-	gw_seq_compute \
-	gw_seq_act \
-	gw_seq_plan \
-	gw_seq_hazard \
+	gw_dma_wr_beats \
+	gw_dma_wr_range \
 	gw_act_buf_issue \
-	gw_act_buf_plan \
-	gw_act_buf_line \
-	gw_mult_bank_flat \
-	gw_acc_buf_flat \
+	gw_seq_fetch \
+	gw_dma_wr_resp \
+	gw_seq_track \
 	gw_post_lane \
-	gw_post_obuf_flat \
+	gw_act_buf_plan \
+	gw_acc_buf_flat \
 	gw_post_params_flat \
+	gw_seq_plan \
+	gw_dma_wr_pack \
+	gw_act_buf_line \
+	gw_dma_wr_src_flat \
+	gw_mult_bank_flat \
+	gw_seq_compute \
+	gw_seq_write \
+	gw_seq_act \
+	gw_post_obuf_flat \
+	gw_seq_hazard \
+	gw_act_buf_store \
+	gw_wgt_flat \
 	gw_pe_lane \
 	gw_dma_rd_flat \
-	gw_dma_wr_flat \
-	gw_wgt_flat \
-	gw_act_buf_store \
 	gw_csr_flat
 
 # Die edge in micrometres for units whose ports, not their cells, set the size. The
 # pins are placed on M4 and M5 two tracks apart, about ten to the micrometre of die
-# edge, and each edge below holds the ports with a quarter to spare. The other units
-# take their die from CORE_UTILIZATION.
+# edge, and each edge below holds the ports with a quarter to spare while the cells
+# fill at most 40% of the core. The other units take their die from CORE_UTILIZATION.
 gw_seq_fetch_DIE = 90
 gw_seq_write_DIE = 90
 gw_seq_compute_DIE = 90
 gw_seq_act_DIE = 100
-gw_seq_plan_DIE = 50
 gw_seq_hazard_DIE = 130
 gw_act_buf_issue_DIE = 45
 gw_act_buf_line_DIE = 66
-gw_mult_bank_flat_DIE = 66
+gw_mult_bank_flat_DIE = 72
 gw_post_params_flat_DIE = 90
-gw_pe_lane_DIE = 85
-gw_dma_rd_flat_DIE = 36
+gw_pe_lane_DIE = 92
 gw_wgt_flat_DIE = 150

@@ -2,7 +2,6 @@
 """Read the layout flow's reports and fail on any missed criterion or missing report."""
 
 import argparse
-import fnmatch
 import os
 import re
 import subprocess
@@ -102,18 +101,22 @@ def port_delays(sdc_text):
             continue
         command, rest = match.groups()
         bounds = [b for b in ("min", "max") if f"-{b}" in rest.split()] or ["min", "max"]
-        patterns = re.findall(r"get_ports\s+\{?([^}\]]+)\}?\]", rest)
         names = []
-        for pattern in patterns:
-            names += pattern.replace("{", " ").replace("}", " ").split()
+        for braced, bare in re.findall(r"get_ports\s+(?:\{([^}]*)\}|([^\s\]]+))\]", rest):
+            names += (braced or bare).split()
         for bound in bounds:
             delays.setdefault((command, bound), []).extend(names)
     return delays
 
 
 def covered(name, patterns):
-    return any(fnmatch.fnmatchcase(name, p) or fnmatch.fnmatchcase(name, p.replace("\\", ""))
-               for p in patterns)
+    """Brackets in a port pattern are bus indices, only * and ? are wildcards."""
+    for pattern in patterns:
+        literal = pattern.replace("\\", "")
+        regex = re.escape(literal).replace(r"\*", ".*").replace(r"\?", ".")
+        if re.fullmatch(regex, name):
+            return True
+    return False
 
 
 def main():

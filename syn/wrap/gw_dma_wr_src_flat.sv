@@ -26,9 +26,9 @@ module gw_dma_wr_src_flat
 
   assign obuf_req_valid = obuf.req_valid;
   assign obuf.req_ready = obuf_req_ready;
-  assign obuf_req_addr = obuf.req_addr;
+  assign obuf_req_addr  = obuf.req_addr;
   assign obuf.rsp_valid = obuf_rsp_valid;
-  assign obuf.rsp_data = obuf_rsp_data;
+  assign obuf.rsp_data  = obuf_rsp_data;
 
   gw_dma_wr_src u_src (
       .clk(clk),

@@ -24,9 +24,9 @@ module gw_post_obuf_flat
 
   assign obuf.req_valid = obuf_req_valid;
   assign obuf_req_ready = obuf.req_ready;
-  assign obuf.req_addr = obuf_req_addr;
+  assign obuf.req_addr  = obuf_req_addr;
   assign obuf_rsp_valid = obuf.rsp_valid;
-  assign obuf_rsp_data = obuf.rsp_data;
+  assign obuf_rsp_data  = obuf.rsp_data;
 
   gw_post_obuf u_obuf (
       .clk(clk),

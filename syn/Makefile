@@ -41,14 +41,19 @@ include $(SYN_DIR)/units.mk
 UNIT_FLOW = $(FLOW) FLOW_VARIANT=$(UNIT)
 UNIT_MODULE = $(patsubst %_flat,%,$(UNIT))
 UNIT_SOURCE = $(wildcard $(ROOT)/rtl/*/$(UNIT_MODULE).sv)
-UNIT_LISTS = pkg/pkg.f if/if.f lib/lib.f $(notdir $(patsubst %/,%,$(dir $(UNIT_SOURCE))))/$(notdir $(patsubst %/,%,$(dir $(UNIT_SOURCE)))).f
+UNIT_DIR = $(notdir $(patsubst %/,%,$(dir $(UNIT_SOURCE))))
+UNIT_LISTS = pkg/pkg.f if/if.f lib/lib.f $(UNIT_DIR)/$(UNIT_DIR).f
 UNIT_WRAPPER = $(wildcard $(SYN_DIR)/wrap/$(UNIT).sv)
 
 pnr:
 	status=0; \
-	for unit in $(PNR_UNITS); do $(MAKE) pnr-layout UNIT=$$unit || status=1; done; \
+	$(MAKE) -k $(addprefix pnr-layout-,$(PNR_UNITS)) || status=1; \
 	for unit in $(PNR_UNITS); do $(MAKE) pnr-report UNIT=$$unit || status=1; done; \
 	exit $$status
+
+# make -j 2 pnr lays out two units at a time
+pnr-layout-%:
+	$(MAKE) pnr-layout UNIT=$*
 
 pnr-unit:
 	status=0; \

@@ -109,14 +109,17 @@ def port_delays(sdc_text):
     return delays
 
 
-def covered(name, patterns):
+def matcher(patterns):
     """Brackets in a port pattern are bus indices, only * and ? are wildcards."""
+    literals = set()
+    wildcards = []
     for pattern in patterns:
         literal = pattern.replace("\\", "")
-        regex = re.escape(literal).replace(r"\*", ".*").replace(r"\?", ".")
-        if re.fullmatch(regex, name):
-            return True
-    return False
+        if "*" in literal or "?" in literal:
+            wildcards.append(re.compile(re.escape(literal).replace(r"\*", ".*").replace(r"\?", ".")))
+        else:
+            literals.add(literal)
+    return lambda name: name in literals or any(w.fullmatch(name) for w in wildcards)
 
 
 def main():
@@ -252,12 +255,17 @@ def main():
         if not ports:
             failures.append("openroad check listed no ports")
         unbounded = []
+        bounded = {
+            (command, bound): matcher(delays.get((command, bound), []))
+            for command in ("set_input_delay", "set_output_delay")
+            for bound in ("min", "max")
+        }
         for name, direction in sorted(ports.items()):
             if name == args.clock_port:
                 continue
             command = "set_input_delay" if direction == "INPUT" else "set_output_delay"
             for bound in ("min", "max"):
-                if not covered(name, delays.get((command, bound), [])):
+                if not bounded[(command, bound)](name):
                     unbounded.append(f"{name} {bound}")
         figures["ports with min and max delay"] = (
             f"{len(ports) - 1 - len({u.split()[0] for u in unbounded})} of {len(ports) - 1}"
@@ -269,7 +277,7 @@ def main():
 
     print(f"unit: {args.unit}")
     for name, value in figures.items():
-        print(f"{name}: {value}")
+        print(f"{name}: {value:.1f}" if isinstance(value, float) else f"{name}: {value}")
     for failure in failures:
         print(f"FAIL {failure}")
     print("PNR PASSED" if not failures else "PNR FAILED")

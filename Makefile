@@ -21,7 +21,7 @@ UNIT_TESTS :=
 -include formal/formal.mk
 
 .PHONY: all ci lint elab test unit model-test top-test reduced-test soak accuracy perf coverage formal mutants \
-	synth synth-timing pnr synth-reduced gate gate-test gate-reset clean
+	synth synth-timing pnr pnr-unit synth-reduced gate gate-test gate-reset clean
 
 all: ci
 
@@ -88,6 +88,10 @@ synth-timing:
 pnr:
 	$(MAKE) -C syn pnr
 
+# one layout unit of syn/units.mk
+pnr-unit:
+	$(MAKE) -C syn pnr-unit UNIT=$(UNIT)
+
 # gate level on the reduced configuration's synthesized netlist, in Icarus with the platform's
 # cell models. Builds and runs are capped at GATE_MEM_KB of virtual memory because the machine
 # is shared with synthesis and layout jobs.
@@ -99,9 +103,7 @@ GATE_CASE := reduced_gate_conv3x3
 CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 FAKERAM := dv/gate/gw_gate_fakeram.v dv/gate/fakeram7_256x256.v dv/gate/fakeram7_64x256.v
 
-# The layer test starts every flop at zero. From X, two registers of the compute walker
-# without a reset (the registered plan and the row counter) stay unknown where either value
-# works in silicon. The start from X is checked by gate-reset.
+# The layer test starts every flop at zero, and the start from X is checked by gate-reset.
 ZERO_START_MODELS := dv/gate/gw_gate_dff_zero.v dv/gate/DFFHQx4_ASAP7_75t_R.v \
 	$(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_MODELS))
 

@@ -2,7 +2,6 @@
 """Read the layout flow's reports and fail on any missed criterion or missing report."""
 
 import argparse
-import fnmatch
 import os
 import re
 import subprocess
@@ -56,6 +55,36 @@ def drc_report_count(text):
     return len(re.findall(r"^\s*violation type:", text, re.MULTILINE))
 
 
+def synth_cells(text, top):
+    """Cells after synthesis, submodules included."""
+    head, sep, hierarchy = text.partition("=== design hierarchy ===")
+    if sep:
+        found = re.search(r"^\s*(\d+)\s+\S+\s+" + re.escape(top) + r"\s*$", hierarchy, re.MULTILINE)
+    else:
+        found = re.search(r"^=== " + re.escape(top) + r" ===\n(?:.*\n)*?\s*(\d+)\s+\S+\s+cells\s*$",
+                          head, re.MULTILINE)
+    return int(found.group(1)) if found else None
+
+
+def step_usage(log_dir):
+    """Seconds and peak kilobytes of every flow step, from the logs' time lines."""
+    usage = {}
+    pattern = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.",
+                         re.MULTILINE)
+    for path in sorted(Path(log_dir).glob("*.log")):
+        for hours, minutes, seconds, peak in pattern.findall(path.read_text(errors="replace")):
+            elapsed = int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+            total, most = usage.get(path.stem, (0.0, 0))
+            usage[path.stem] = (total + elapsed, max(most, int(peak)))
+    return usage
+
+
+def clock_period(sdc_text, port):
+    found = re.search(r"^create_clock\s.*-period\s+([\d.]+)\s.*get_ports\s+\{?" + re.escape(port) + r"\}?\]",
+                      sdc_text, re.MULTILINE)
+    return float(found.group(1)) if found else None
+
+
 def port_names(text):
     ports = {}
     for direction, name in re.findall(r"^CHECK port (\w+) (\S+)$", text, re.MULTILINE):
@@ -72,24 +101,33 @@ def port_delays(sdc_text):
             continue
         command, rest = match.groups()
         bounds = [b for b in ("min", "max") if f"-{b}" in rest.split()] or ["min", "max"]
-        patterns = re.findall(r"get_ports\s+\{?([^}\]]+)\}?\]", rest)
         names = []
-        for pattern in patterns:
-            names += pattern.replace("{", " ").replace("}", " ").split()
+        for braced, bare in re.findall(r"get_ports\s+(?:\{([^}]*)\}|([^\s\]]+))\]", rest):
+            names += (braced or bare).split()
         for bound in bounds:
             delays.setdefault((command, bound), []).extend(names)
     return delays
 
 
-def covered(name, patterns):
-    return any(fnmatch.fnmatchcase(name, p) or fnmatch.fnmatchcase(name, p.replace("\\", ""))
-               for p in patterns)
+def matcher(patterns):
+    """Brackets in a port pattern are bus indices, only * and ? are wildcards."""
+    literals = set()
+    wildcards = []
+    for pattern in patterns:
+        literal = pattern.replace("\\", "")
+        if "*" in literal or "?" in literal:
+            wildcards.append(re.compile(re.escape(literal).replace(r"\*", ".*").replace(r"\?", ".")))
+        else:
+            literals.add(literal)
+    return lambda name: name in literals or any(w.fullmatch(name) for w in wildcards)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("vars", help="file of NAME: VALUE lines printed by the flow")
+    parser.add_argument("--unit", required=True, help="layout top")
     parser.add_argument("--clock-port", default="clk")
+    parser.add_argument("--period", type=float, default=2083.0, help="clock period in ps")
     args = parser.parse_args()
 
     flow = read_vars(args.vars)
@@ -108,6 +146,7 @@ def main():
     logs = Path(flow["LOG_DIR"])
 
     needed = [
+        reports / "synth_stat.txt",
         results / "6_final.odb",
         results / "6_final.sdc",
         results / "6_final.spef",
@@ -121,6 +160,18 @@ def main():
         for path in missing:
             print(f"FAIL missing {path}")
         return 1
+
+    # synthesis, runtime and memory
+    cells = synth_cells((reports / "synth_stat.txt").read_text(errors="replace"), args.unit)
+    if cells is None:
+        failures.append(f"synth_stat.txt gives no cell count for {args.unit}")
+    figures["cells after synthesis"] = cells
+    usage = step_usage(logs)
+    for step in ("1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route", "6_report"):
+        if step not in usage:
+            failures.append(f"{step}.log has no elapsed time and peak memory")
+    figures["runtime (min)"] = f"{sum(total for total, _ in usage.values()) / 60:.1f}"
+    figures["peak memory (GB)"] = f"{max((most for _, most in usage.values()), default=0) / 1e6:.2f}"
 
     # flow reports
     finish = (reports / "6_finish.rpt").read_text(errors="replace")
@@ -176,32 +227,45 @@ def main():
         failures.append(f"{checks['unrouted_nets']} nets are not routed")
     for corner in ("WC", "BC"):
         for kind in ("setup", "hold"):
+            for measure in ("ws", "tns"):
+                key = f"{kind}_{measure} {corner}"
+                if key in checks and number(key) is None:
+                    failures.append(f"{key} unparsed: {checks[key]}")
             slack = number(f"{kind}_ws {corner}")
             if slack is None:
-                if f"{kind}_ws {corner}" in checks:
-                    failures.append(f"{kind} slack at {corner} unparsed: {checks[f'{kind}_ws {corner}']}")
                 continue
             figures[f"worst {kind} slack {corner} (ps)"] = slack
-            figures[f"total negative {kind} slack {corner} (ps)"] = checks.get(f"{kind}_tns {corner}")
+            figures[f"total negative {kind} slack {corner} (ps)"] = number(f"{kind}_tns {corner}")
             if slack < 0:
                 failures.append(f"negative {kind} slack at {corner}: {slack} ps")
     for key in ("signal_nets", "unrouted_nets", "cells", "macros", "die_um"):
         if key in checks:
             figures[key] = checks[key]
 
-    # separate minimum and maximum delays on every port
+    # clock, and separate minimum and maximum delays on every port
     if check_sdc.exists():
+        period = clock_period(check_sdc.read_text(), args.clock_port)
+        figures["clock period (ps)"] = period
+        if period is None:
+            failures.append(f"no clock on port {args.clock_port}")
+        elif abs(period - args.period) > 0.01:
+            failures.append(f"clock period {period} ps, not {args.period} ps")
         delays = port_delays(check_sdc.read_text())
         ports = port_names(run.stdout)
         if not ports:
             failures.append("openroad check listed no ports")
         unbounded = []
+        bounded = {
+            (command, bound): matcher(delays.get((command, bound), []))
+            for command in ("set_input_delay", "set_output_delay")
+            for bound in ("min", "max")
+        }
         for name, direction in sorted(ports.items()):
             if name == args.clock_port:
                 continue
             command = "set_input_delay" if direction == "INPUT" else "set_output_delay"
             for bound in ("min", "max"):
-                if not covered(name, delays.get((command, bound), [])):
+                if not bounded[(command, bound)](name):
                     unbounded.append(f"{name} {bound}")
         figures["ports with min and max delay"] = (
             f"{len(ports) - 1 - len({u.split()[0] for u in unbounded})} of {len(ports) - 1}"
@@ -211,8 +275,9 @@ def main():
     else:
         failures.append("openroad check wrote no SDC")
 
+    print(f"unit: {args.unit}")
     for name, value in figures.items():
-        print(f"{name}: {value}")
+        print(f"{name}: {value:.1f}" if isinstance(value, float) else f"{name}: {value}")
     for failure in failures:
         print(f"FAIL {failure}")
     print("PNR PASSED" if not failures else "PNR FAILED")

@@ -130,7 +130,14 @@ out. With ``n`` slots needed at the cap, each slot holds
 ``ceil(rows / n)`` rows, so a 56-row band at Wo = 56 gets four slots of 14
 rows rather than 16, 16, 16 and 8. A short slot behind a full one would wait
 for the full one's space, which comes back only when its last channel has been
-read.
+read. The buffer space reserved for a slot is its row count times ``OW`` words.
+
+A layer's first slots hold 1, 2, 4 and so on rows, doubling until twice the
+current size reaches the planned size, and every later slot has the planned
+size. The ramp lets the first rows of a layer fit beside the slots of the
+layer before it that are still draining. It runs once per layer, across bands
+and groups. A slot never crosses the end of a band, so the last slot of a band
+holds only the rows left and still reserves the full slot's space.
 
 The write walker turns slots into write requests piece by piece, counting the
 rows that gw_post reports written. A layer is written in one of two modes.

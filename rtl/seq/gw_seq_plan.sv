@@ -420,9 +420,10 @@ module gw_seq_plan
           end
         end
 
+        // the evened row count is written to the plan in this same cycle
         P_EVEN_DONE: begin
           mul_a <= WIDE_W'(pl.out_words);
-          mul_b <= CH_W'(pl.slot_rows);
+          mul_b <= CH_W'(fit) + 1'b1;
           mul_acc <= '0;
           ret <= P_SLOT_WORDS;
           state <= P_MUL;

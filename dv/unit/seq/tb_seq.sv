@@ -97,6 +97,14 @@ module tb_seq;
 
   exp_seg_t expected[$];
   int expected_layers = 0;
+
+  // output slots of the last pass by tag/group/first row, and the last slot of each layer
+  int exp_slot_rows[string];
+  int exp_requests[int];
+  int got_requests[int];
+  int last_slot_rows[int];
+  int plan_slot_rows[int];
+  bit sweep = 0;
   int blocks_expected = 0;
   int visits_expected = 0;
   int wgt_expected_base[int];
@@ -234,9 +242,18 @@ module tb_seq;
               e.pslot_end = e.last_pass && r == rb - 1;
               // slots of a layer start at one output row and double up to the planned size
               if (e.last_pass && r == slot_first + slot_calc) begin
+                int out_rows;
+                int chans;
                 slot_first = r;
                 slot_calc = min2(ramp, p.slot_rows) * (d.pool ? 2 : 1);
                 ramp = min2(ramp * 2, p.slot_rows);
+                out_rows = min2(slot_calc, rb - r) / (d.pool ? 2 : 1);
+                chans = dw ? min2(16, d.in_channels - g * 16) : 16;
+                exp_slot_rows[$sformatf("%0d/%0d/%0d", d.tag, g, (b0 + r) / (d.pool ? 2 : 1))] =
+                    out_rows;
+                exp_requests[d.tag] = (exp_requests.exists(d.tag) ? exp_requests[d.tag] : 0) +
+                    ((d.out_ch_pitch == d.out_width && chans > 1) ? out_rows : chans);
+                last_slot_rows[d.tag] = out_rows;
               end
               e.slot_end = e.last_pass && (r == slot_first + slot_calc - 1 || r == rb - 1);
               e.pixel = (r * cw) % ACC_PIXELS;
@@ -274,6 +291,24 @@ module tb_seq;
     if (p.slot_rows == 0 || p.slot_rows * p.out_words > OBUF_BANK_WORDS / 2)
       fail("plan: slot size");
     if (p.run_rows == 0) fail("plan: run rows");
+
+    // slot rows: capped at half a bank, the band and 1,024 bytes per channel, then evened
+    begin
+      int out_rows;
+      int cap;
+      int slots;
+      int even;
+      out_rows = d.pool ? p.band_rows / 2 : p.band_rows;
+      cap = min2((OBUF_BANK_WORDS / 2) / p.out_words, ceil_div(1024, d.out_width));
+      cap = min2(min2(cap, out_rows), 63);
+      slots = ceil_div(out_rows, cap);
+      even = ceil_div(out_rows, slots);
+      if (p.slot_rows != even) fail($sformatf("plan: slot rows %0d, expected %0d", p.slot_rows, even));
+      if (p.slot_words != even * p.out_words)
+        fail($sformatf("plan: slot words %0d, expected %0d", p.slot_words, even * p.out_words));
+      if (p.slot_pitch != even * d.out_row_pitch) fail("plan: slot pitch");
+      plan_slot_rows[d.tag] = even;
+    end
     $display("plan layer %0d: R %0d K %0d tile %0d slot %0d run %0d", d.layer, p.band_rows,
              p.block_chans, p.tile_words, p.slot_rows, p.run_rows);
   endtask
@@ -852,6 +887,22 @@ module tb_seq;
         fail("write shape");
       if (across && d.out_ch_pitch != d.out_width) fail("write across channels that are apart");
       if (q.src[OBUF_AW-1:OBUF_LAW] != (chan % 16)) fail("write bank");
+
+      // channel mode writes whole slots, row mode one row of every channel of the slot
+      begin
+        int chans;
+        string key;
+        chans = (d.kernel == KERNEL_DW3X3) ? min2(16, d.in_channels - chan / 16 * 16) : 16;
+        key = $sformatf("%0d/%0d/%0d", d.tag, chan / 16, row0);
+        if (d.out_ch_pitch == d.out_width && chans > 1) begin
+          if (!across || q.rows != chans || chan % 16 != 0)
+            fail($sformatf("row mode request chan %0d row %0d rows %0d", chan, row0, q.rows));
+        end else if (across || !exp_slot_rows.exists(key) || q.rows != exp_slot_rows[key]) begin
+          fail($sformatf("channel mode request chan %0d row %0d rows %0d is not a whole slot", chan,
+                         row0, q.rows));
+        end
+        got_requests[d.tag] = got_requests.exists(d.tag) ? got_requests[d.tag] + 1 : 1;
+      end
       for (int i = 0; i < q.rows; i++) begin
         int local_word;
         int chan_i;
@@ -980,6 +1031,37 @@ module tb_seq;
       else stall_seg++;
     end
   end
+
+  // requests per completed layer, and the last slot sizes that a sweep reached
+  task automatic check_slots();
+    int reached[2][int];
+    int full[2];
+    full = '{0, 0};
+    foreach (descs[i]) begin
+      int t;
+      t = descs[i].tag;
+      if (exp_cause[i] == CAUSE_OK) begin
+        if (!got_requests.exists(t) || got_requests[t] != exp_requests[t])
+          fail($sformatf("layer %0d: %0d write requests, expected %0d", i,
+                         got_requests.exists(t) ? got_requests[t] : 0, exp_requests[t]));
+      end
+      if (sweep && last_slot_rows.exists(t)) begin
+        int m;
+        m = (descs[i].out_ch_pitch == descs[i].out_width) ? 1 : 0;
+        reached[m][last_slot_rows[t]] = 1;
+        if (plan_slot_rows[t] > full[m]) full[m] = plan_slot_rows[t];
+      end
+    end
+    if (sweep) begin
+      for (int m = 0; m < 2; m++) begin
+        if (full[m] == 0) fail($sformatf("sweep mode %0d has no layer", m));
+        for (int n = 1; n <= full[m]; n++) begin
+          if (!reached[m].exists(n)) fail($sformatf("sweep mode %0d: no last slot of %0d rows", m, n));
+        end
+        $display("sweep mode %0d: last slots of 1 to %0d rows", m, full[m]);
+      end
+    end
+  endtask
 
   // every output row of every layer written once
   task automatic check_written();
@@ -1266,6 +1348,24 @@ module tb_seq;
         descs.push_back(d);
         expect_early_layer = 3;
       end
+      // last slot of every size from one row to a full slot, planar and row-interleaved
+      29, 30: begin
+        for (int r = 1; r <= 16; r++) begin
+          for (int m = 0; m < 2; m++) begin
+            desc_t d;
+            int n;
+            n = descs.size();
+            if (test == 29) d = make_desc(n, KERNEL_DW3X3, 64, 64 + r, 20, 20, 0, 0, 4'b1111, 0);
+            else d = make_desc(n, KERNEL_3X3, 64, 16 + r, 4, 16, 0, 0, 4'b1111, 0);
+            if (m == 1) begin
+              d.out_ch_pitch  = 32'(d.out_width);
+              d.out_row_pitch = 32'(d.out_channels) * 32'(d.out_width) + 3;
+            end
+            descs.push_back(d);
+          end
+        end
+        sweep = 1;
+      end
       default: ;
     endcase
     while (exp_cause.size() < descs.size()) exp_cause.push_back(CAUSE_OK);
@@ -1281,6 +1381,7 @@ module tb_seq;
       fail($sformatf("%0d flushes", flushes));
     end
     check_written();
+    check_slots();
     if (expect_early && early_reads == 0) fail("no read started on a row watermark");
     if (expect_early_layer >= 0 && !early_by.exists(expect_early_layer))
       fail($sformatf("layer %0d started no read on a row watermark", expect_early_layer));

@@ -1348,15 +1348,19 @@ module tb_seq;
         descs.push_back(d);
         expect_early_layer = 3;
       end
-      // last slot of every size from one row to a full slot, planar and row-interleaved
-      29, 30: begin
-        for (int r = 1; r <= 16; r++) begin
+      // last slot of every size from one row to a full slot, planar and row-interleaved,
+      // and in test 31 with pooling
+      29, 30, 31: begin
+        for (int r = 1; r <= (test == 31 ? 8 : 16); r++) begin
           for (int m = 0; m < 2; m++) begin
             desc_t d;
             int n;
             n = descs.size();
-            if (test == 29) d = make_desc(n, KERNEL_DW3X3, 64, 64 + r, 20, 20, 0, 0, 4'b1111, 0);
-            else d = make_desc(n, KERNEL_3X3, 64, 16 + r, 4, 16, 0, 0, 4'b1111, 0);
+            case (test)
+              29: d = make_desc(n, KERNEL_DW3X3, 64, 64 + r, 20, 20, 0, 0, 4'b1111, 0);
+              30: d = make_desc(n, KERNEL_3X3, 64, 16 + r, 4, 16, 0, 0, 4'b1111, 0);
+              default: d = make_desc(n, KERNEL_3X3, 64, 16 + 2 * r, 4, 16, 0, 1, 4'b1111, 0);
+            endcase
             if (m == 1) begin
               d.out_ch_pitch  = 32'(d.out_width);
               d.out_row_pitch = 32'(d.out_channels) * 32'(d.out_width) + 3;

@@ -85,6 +85,7 @@ module gw_seq_act
   logic [ADDR_W-1:0] ramp_pitch;
   logic [ACT_AW-1:0] ramp_words;
   logic [MAP_W:0] run_need;
+  logic tile_later;
 
   // addresses
   logic [ADDR_W-1:0] band_addr;
@@ -229,6 +230,7 @@ module gw_seq_act
       cur <= flush ? next_layer : '0;
       req_valid <= 1'b0;
       wr_ptr <= '0;
+      tile_later <= 1'b0;
       lines_issued <= '0;
       issued <= '0;
       layer_end <= 1'b0;
@@ -243,6 +245,7 @@ module gw_seq_act
           if (read_go[cur[PLAN_W-1:0]] && p.layer == cur && !halt) begin
             band_first <= '0;
             band_addr <= p.in_base;
+            tile_later <= 1'b0;
             state <= A_BAND;
           end
         end
@@ -273,9 +276,18 @@ module gw_seq_act
             wr_ptr <= wr_ptr + p.tile_words;
             run_first <= '0;
             run_addr <= block_addr;
-            ramp_rows <= p.first_run;
-            ramp_pitch <= p.first_run_pitch;
-            ramp_words <= p.first_run_words;
+            tile_later <= 1'b1;
+
+            // only the layer's first tile ramps up, later tiles are read while compute is busy
+            if (tile_later) begin
+              ramp_rows  <= p.run_rows;
+              ramp_pitch <= p.run_pitch;
+              ramp_words <= p.run_words;
+            end else begin
+              ramp_rows  <= p.first_run;
+              ramp_pitch <= p.first_run_pitch;
+              ramp_words <= p.first_run_words;
+            end
             state <= A_RUN;
           end
         end

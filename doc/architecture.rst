@@ -455,8 +455,11 @@ A read run holds the fewest rows of a channel that reach 512 bytes (10 rows,
 just above the 270 that a 300-cycle read latency needs at 0.9 beats per cycle.
 A row can be computed only once the run holding it has arrived for all 16
 channels, so at the end of the layer the array finishes about one run set
-(16 runs) after the last read. Each tile's reads start with runs of 2 and 4
-rows, which are latency-bound.
+(16 runs) after the last read. The first tile of a layer starts its reads
+with runs of 2, 4 and 8 rows, so that compute can start early. Every later
+tile is read while the array computes the tile before it, and its runs start
+at the full size, because runs of 2 and 4 rows would leave the read channel
+latency-bound at every tile start.
 
 Output slots of 14 rows give 784-byte channel requests (49 beats), and the 8
 writes that may be outstanding carry 392 beats against 319 at the longest

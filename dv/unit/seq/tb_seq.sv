@@ -303,7 +303,8 @@ module tb_seq;
       cap = min2(min2(cap, out_rows), 63);
       slots = ceil_div(out_rows, cap);
       even = ceil_div(out_rows, slots);
-      if (p.slot_rows != even) fail($sformatf("plan: slot rows %0d, expected %0d", p.slot_rows, even));
+      if (p.slot_rows != even)
+        fail($sformatf("plan: slot rows %0d, expected %0d", p.slot_rows, even));
       if (p.slot_words != even * p.out_words)
         fail($sformatf("plan: slot words %0d, expected %0d", p.slot_words, even * p.out_words));
       if (p.slot_pitch != even * d.out_row_pitch) fail("plan: slot pitch");
@@ -1056,7 +1057,8 @@ module tb_seq;
       for (int m = 0; m < 2; m++) begin
         if (full[m] == 0) fail($sformatf("sweep mode %0d has no layer", m));
         for (int n = 1; n <= full[m]; n++) begin
-          if (!reached[m].exists(n)) fail($sformatf("sweep mode %0d: no last slot of %0d rows", m, n));
+          if (!reached[m].exists(n))
+            fail($sformatf("sweep mode %0d: no last slot of %0d rows", m, n));
         end
         $display("sweep mode %0d: last slots of 1 to %0d rows", m, full[m]);
       end

@@ -74,6 +74,7 @@ module gw_seq_compute
   /* verilator lint_off UNUSEDSIGNAL */
   plan_t p;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic p_planned;
   logic is_1x1;
   logic is_dw;
   logic block_mode;
@@ -161,6 +162,16 @@ module gw_seq_compute
     p <= plans[cur[PLAN_W-1:0]];
   end
 
+  // The plan register is not reset, so the walker leaves idle on a planned flag sampled with
+  // it. The layer compare then never looks at a plan register that has not been written.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      p_planned <= 1'b0;
+    end else begin
+      p_planned <= planned[cur[PLAN_W-1:0]];
+    end
+  end
+
   assign is_1x1 = (p.kernel == KERNEL_1X1);
   assign is_dw = (p.kernel == KERNEL_DW3X3);
   assign block_mode = is_dw || (p.block_chans != p.in_channels);
@@ -235,7 +246,7 @@ module gw_seq_compute
 
       case (state)
         C_IDLE: begin
-          if (planned[cur[PLAN_W-1:0]] && p.layer == cur && !halt) begin
+          if (p_planned && p.layer == cur && !halt) begin
             state <= C_LAYER;
           end
         end

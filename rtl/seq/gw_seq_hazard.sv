@@ -101,6 +101,7 @@ module gw_seq_hazard
   logic [PLANS-1:0][CLIENTS-1:0][COUNT_W-1:0] snapshot;
   logic [PLANS-1:0][CLIENTS-1:0] ended;
   logic [PLANS-1:0] reads_done;
+  logic [PLANS-1:0] reads_done_now;
 
   assign older = plans[hazard_index];
   assign compare = check && step == '0 && alloc[hazard_index] && hazard_index != plan_index;
@@ -301,10 +302,28 @@ module gw_seq_hazard
 
   always_comb begin
     for (int i = 0; i < PLANS; i++) begin
-      reads_done[i] = &ended[i];
+      reads_done_now[i] = &ended[i];
       for (int c = 0; c < CLIENTS; c++) begin
-        reads_done[i] &= count_ge(received[c], snapshot[i][c]);
+        reads_done_now[i] &= count_ge(received[c], snapshot[i][c]);
       end
+    end
+  end
+
+  // Registered for timing, so a write waiting on reads goes one cycle later. The flag of a
+  // reused slot is cleared at its allocation, so it never carries the old layer's value.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      reads_done <= '0;
+    end else begin
+      reads_done <= reads_done_now;
+      if (alloc_valid) begin
+        reads_done[alloc_plan] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < PLANS; i++) begin
       read_go[i] = planned[i] && ((read_wait[i] & alloc) == '0);
       write_go[i] = ((write_done_wait[i] & alloc) == '0)
           && ((write_read_wait[i] & alloc & ~reads_done) == '0);

@@ -130,7 +130,14 @@ out. With ``n`` slots needed at the cap, each slot holds
 ``ceil(rows / n)`` rows, so a 56-row band at Wo = 56 gets four slots of 14
 rows rather than 16, 16, 16 and 8. A short slot behind a full one would wait
 for the full one's space, which comes back only when its last channel has been
-read.
+read. The buffer space reserved for a slot is its row count times ``OW`` words.
+
+A layer's first slots hold 1, 2, 4 and so on rows, doubling until twice the
+current size reaches the planned size, and every later slot has the planned
+size. The ramp lets the first rows of a layer fit beside the slots of the
+layer before it that are still draining. It runs once per layer, across bands
+and groups. A slot never crosses the end of a band, so the last slot of a band
+holds only the rows left and still reserves the full slot's space.
 
 The write walker turns slots into write requests piece by piece, counting the
 rows that gw_post reports written. A layer is written in one of two modes.
@@ -448,8 +455,11 @@ A read run holds the fewest rows of a channel that reach 512 bytes (10 rows,
 just above the 270 that a 300-cycle read latency needs at 0.9 beats per cycle.
 A row can be computed only once the run holding it has arrived for all 16
 channels, so at the end of the layer the array finishes about one run set
-(16 runs) after the last read. Each tile's reads start with runs of 2 and 4
-rows, which are latency-bound.
+(16 runs) after the last read. The first tile of a layer starts its reads
+with runs of 2, 4 and 8 rows, so that compute can start early. Every later
+tile is read while the array computes the tile before it, and its runs start
+at the full size, because runs of 2 and 4 rows would leave the read channel
+latency-bound at every tile start.
 
 Output slots of 14 rows give 784-byte channel requests (49 beats), and the 8
 writes that may be outstanding carry 392 beats against 319 at the longest

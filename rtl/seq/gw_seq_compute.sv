@@ -157,14 +157,9 @@ module gw_seq_compute
 
   // The plan of the current layer is registered, because the four-way select would
   // otherwise sit in front of every walker decision. A layer starts one cycle after its
-  // plan is published. The idle state compares p.layer before p holds the new plan, so p
-  // is reset to keep that compare known.
+  // plan is published.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      p <= '0;
-    end else begin
-      p <= plans[cur[PLAN_W-1:0]];
-    end
+    p <= plans[cur[PLAN_W-1:0]];
   end
 
   // The plan register is not reset, so the walker leaves idle on a planned flag sampled with

@@ -128,8 +128,9 @@ targets.
        uses up the margin of the 80% target.
      - medium
      - Partly fixed. Output slots are evened out to 14 rows and written as
-       soon as they are complete (rows 17 to 21). Read runs still start every
-       tile at 2 rows and are not tapered at the end of a layer.
+       soon as they are complete (rows 17 to 21). Every tile after a layer's
+       first starts with full read runs. Only the first tile of a layer starts
+       at 2 rows, and runs are not tapered at the end of a layer.
      - ``perf_dw_56x56`` (``make perf``). Fails, listed in the known issues.
    * - 14
      - Two layers write the channel halves of one tensor, and a third reads
@@ -207,8 +208,8 @@ targets.
        assertions require at least one row in every piece and every write
        request.
      - ``dw_c5``, ``dw_c20``, ``dw_odd_width``, ``pool_dw`` and the gw_seq
-       unit tests, with assertions on. Pass. A unit sweep of the last slot's
-       size was not added.
+       unit tests, with assertions on, among them tests 29 to 31, which sweep
+       the last slot's size. Pass.
    * - 21
      - An abort or a failing layer in mid-slot, with rows counted for a piece
        that never forms and requests still in gw_dma. Clearing the request

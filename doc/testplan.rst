@@ -373,7 +373,12 @@ testbench, runs on fixed seeds with assertions on, and is a make target.
        it, a producer slot reused while the reader holds a lookup naming it,
        and a slice past a row-interleaved producer whose row pitch leaves no
        room for the extra channels, which must wait, beside one past a dense
-       planar producer, which matches
+       planar producer, which matches. Tests 29 to 31 sweep the last output
+       slot from one row to a full slot (16 rows, 8 with pooling) for
+       depthwise and 3×3 layers into planar and row-interleaved outputs. They
+       check the planned slot rows and words against the rule in the
+       architecture, that every channel-mode write request is one whole slot,
+       and that every row-mode request is one row of all the slot's channels
 
 Formal proofs
 -------------

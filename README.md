@@ -49,10 +49,10 @@ and tensors move through the block's own 128-bit AXI4 manager.
 | `dv/tb/` | class-based top-level testbench |
 | `dv/unit/` | unit testbenches (csr, dma, act_buf, datapath, acc_buf, post, seq) |
 | `dv/tests/cases/` | the project's test cases, with the four-lane cases in `reduced/` |
-| `dv/gate/` | gate-level testbench, netlist script and behavioural models of the RAM macros |
+| `dv/gate/` | gate-level testbenches (one layer, and reset from X), the converter from stimulus file to memory image, and a behavioural model of the RAM macros |
 | `dv/mutants/` | mutant table and runner |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | Yosys elaboration script, OpenROAD flow configuration and constraints |
+| `syn/` | Yosys elaboration script, OpenROAD flow configuration and constraints, the layout unit list (`units.mk`) and the flat-port wrappers of the layout units (`wrap/`) |
 
 ## Build and test
 
@@ -84,14 +84,14 @@ from the home folder.
 | `make mutants` | the mutant table against each row's test, several rows at a time |
 | `make synth` | OpenROAD flow synthesis of the full-size block on ASAP7 (not part of CI) |
 | `make synth-reduced` | OpenROAD flow synthesis of the reduced configuration (not part of CI) |
-| `make pnr` | OpenROAD flow from synthesis to routing of the reduced configuration, then `syn/pnr_report.py` on its reports (not part of CI) |
-| `make gate` | `gate-test` (one four-lane case on the synthesized netlist in Verilator) and `gate-reset` (the netlist with the platform's cell models in Icarus, started from X) (not part of CI) |
+| `make pnr` | OpenROAD flow from synthesis to routing of every layout unit of the reduced configuration, then `syn/pnr_report.py` on each unit's reports; `make pnr-unit UNIT=<name>` runs one unit (not part of CI) |
+| `make gate` | `gate-test` (one four-lane layer on the synthesized netlist in Icarus, flops starting at zero) and `gate-reset` (the netlist with the platform's cell models in Icarus, started from X) (not part of CI) |
 
-## Reduced configuration for layout
+## Reduced configuration and layout
 
-`make pnr` runs the stock OpenROAD flow on ASAP7 with the `reduced` variant
-block at the end of `syn/config.mk` and the same constraints file as the
-full-size run. The variant builds the block with these defines:
+`make pnr` runs the stock OpenROAD flow on ASAP7 at a reduced configuration,
+unit by unit. Every unit is built from `syn/config.mk` and
+`syn/constraints.sdc` with these defines:
 
 | Define | Full size | Reduced |
 |---|---|---|
@@ -106,29 +106,54 @@ carries four input channels and a 1×1 beat 36 channels in four lane groups.
 The stores are cut so that every activation bank, the weight ring and every
 output buffer bank is one RAM macro. What changes for software is given in
 the interface specification, section "Reduced configuration". Every mode runs
-at this size, depthwise included, and the 19 four-lane cases in
+at this size, depthwise included, and the 21 four-lane cases in
 `dv/tests/cases/reduced/` pass on it (`make reduced-test`, part of
 `make test`).
 
-The reduced block is still far larger than the 40,000 cells up to which the
-flow takes a block whole. `make synth-reduced` gives 844,145 cells and
-139,050 µm² including 15 RAM macros, split by unit as follows.
+The reduced block is still 856,064 cells (`make synth-reduced`), far more than
+the 40,000 cells up to which the flow takes a block whole, because the 36 line
+readers of gw_act_buf (11,468 cells each) do not shrink with the lane count. A
+1×1 beat needs 36 of them at any size. `make pnr` therefore lays out the
+units listed in `syn/units.mk`, smallest first. The flow variant and the design
+name are the unit's name, so every unit has its own results, reports and logs.
+A module with interface ports is laid out through a wrapper with flat ports in
+`syn/wrap/` (named `<module>_flat`). A module that repeats (gw_act_buf_line,
+gw_pe_lane, gw_post_lane) is laid out once. Units whose ports would not fit
+around a die sized for 40% utilization get a larger square die, set in
+`syn/units.mk`. `make pnr-unit UNIT=<name>` lays out one unit, `make -j 2 pnr`
+runs two at a time, and `syn/pnr_report.py` fails a unit on a missed criterion
+or a missing report.
 
-| Unit | Cells |
-|---|---|
-| gw_act_buf | 451,021 (36 line readers of 11,468 cells) |
-| gw_pe_array | 105,287 |
-| gw_dma | 90,949 |
-| gw_seq | 71,585 |
-| gw_post | 46,695 |
-| gw_csr | 34,004 |
-| gw_wgt | 24,125 |
-| gw_mult_bank | 12,546 |
-| gw_acc_buf | 7,068 |
+| Block unit | Layout units | Left out |
+|---|---|---|
+| gw_seq | gw_seq_track, _fetch, _write, _compute, _act, _plan, _hazard | the connecting logic of gw_seq |
+| gw_act_buf | gw_act_buf_store, _plan, _issue, gw_act_buf_line | its own logic, 4,594 cells including the segment queue |
+| gw_pe_array | gw_pe_lane | the weight-set select and tag pipeline, 5,639 cells |
+| gw_dma | gw_dma_rd_flat, gw_dma_wr_beats, _range, _resp, _pack, gw_dma_wr_src_flat | the error arbiter of gw_dma, and the own logic of gw_dma_wr with its W data queue (29,819 cells) |
+| gw_post | gw_post_lane, gw_post_params_flat, gw_post_obuf_flat | its own logic |
+| gw_csr, gw_wgt, gw_mult_bank, gw_acc_buf | the `_flat` wrapper of each | nothing |
 
-The line readers do not shrink with the lane count, because a 1×1 beat needs
-36 of them at any size. The layout of this netlist has not been run (see the
-known issues).
+gw_dma_wr is split because it is 59,285 cells as a whole. The logic left out
+has no flat boundary of its own, and gw_top only wires the units together.
+
+The units laid out so far pass every criterion: every net routed, no router
+DRC violation, and no negative setup or hold slack at WC and BC at 2,083 ps.
+None has a RAM macro. The first six were run with a minimum input delay of
+20 ps, before the constraints added the driving flops' clock insertion delay
+(140 ps) to it.
+
+| Unit | Cells after synthesis | Die edge (µm) | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Runtime (min) | Peak memory (GB) | Target |
+|---|---|---|---|---|---|---|---|
+| gw_dma_wr_beats | 598 | 16.1 | 852.8 / 1,126.1 | 8.0 / 12.1 | 8.6 | 1.23 | `make pnr-unit` |
+| gw_dma_wr_range | 1,587 | 24.3 | 890.6 / 1,307.0 | 5.9 / 10.4 | 13.0 | 1.40 | `make pnr-unit` |
+| gw_seq_fetch | 4,013 | 90 | 851.1 / 1,098.8 | 44.6 / 18.1 | 70.6 | 4.74 | `make pnr-unit` |
+| gw_dma_wr_resp | 4,028 | 39.5 | 607.8 / 990.5 | 9.7 / 9.7 | 25.5 | 2.16 | `make pnr-unit` |
+| gw_seq_track | 5,740 | 46.8 | 766.4 / 1,046.9 | 33.5 / 15.1 | 66.9 | 2.58 | `make pnr-unit` |
+| gw_post_lane | 6,264 | 45.0 | 680.8 / 1,226.6 | 27.8 / 16.4 | 34.9 | 2.62 | `make pnr-unit` |
+
+Runtimes are from a machine shared with other jobs (load average about 13).
+`make pnr` as a whole has not been run, and the other units have no figure
+yet (see the known issues).
 
 ## Measured results
 
@@ -139,11 +164,12 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Measure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Array utilization, 3×3 stride 1, 56×56, 64 → 64 | ≥ 90% | 96.3% | `make perf` (`perf_conv3x3_56x56`) |
-| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 71.1% | `make perf` (`perf_dw_56x56`) |
-| Array utilization, the same layer into a row-interleaved output | ≥ 80% | 73.3% | `make perf` (`perf_dw_56x56_interleaved`) |
+| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 73.6% | `make perf` (`perf_dw_56x56`) |
+| Array utilization, the same layer into a row-interleaved output | ≥ 80% | 77.4% | `make perf` (`perf_dw_56x56_interleaved`) |
+| Array utilization, the depthwise layer with every read latency at 300 cycles | none, a measurement at the top of the latency range | 69.6% | `make perf` (`perf_dw_56x56_rd300`) |
 | Gap, two independent 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_back_to_back`) |
 | Gap, chained 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_chain_56x56`) |
-| Gap, two depthwise 56×56 layers | ≤ 64 cycles | 8 | `make perf` (`perf_dw_back_to_back`) |
+| Gap, two depthwise 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_dw_back_to_back`) |
 | Gap, two 1×1 14×14 layers of eight groups | ≤ 64 cycles | 0 | `make perf` (`perf_param_gap_1x1`) |
 | Gap, reader of a tensor written by two layers | ≤ 64 cycles | 0 | `make perf` (`perf_concat_gap`) |
 | Accuracy, 40 layers against onnxruntime float Conv, within 1 LSB | ≥ 99.5% | 100% (71,960 outputs) | `make accuracy` |
@@ -151,49 +177,55 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | RTL branch coverage, top-level cases | ≥ 90% | 97.2% (1,194 of 1,229) | `make coverage` |
 | Covergroup bins of the test plan | all declared bins | 118 of 118 | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 483.2 ps | `make synth` |
-| Full-size netlist: cells, area, RAM macros | none | 1,568,393 cells, 294,256 µm², 44 macros | `make synth` |
+| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 30.2 ps | `make synth` |
+| Full-size netlist: cells, area, RAM macros | none | 1,579,698 cells, 295,701 µm², 44 macros | `make synth` |
+| Reduced netlist: cells, area, RAM macros, worst setup slack before placement | none | 856,064 cells, 140,756 µm², 15 macros, 123.2 ps | `make synth-reduced` |
 
 The RTL output of every accuracy layer is compared byte for byte with the
 reference model by the testbench, and the model's output is compared with
 onnxruntime.
 
-Formal proofs (`make formal`) are bounded except one. The DMA read task reaches
+Formal proofs (`make formal`) are bounded except two. The DMA read task reaches
 11 steps, enough for a two-row request with a burst per row to be accepted,
 read and stored to its last word (step 10). The write task reaches 12 steps,
-enough for a write request to be accepted, written and reported done (step
-11). The squash variants reach 12 steps. The completion-order tasks reach 26
-and 20 steps, enough for two layers to be pushed, completed and popped in
-order (step 18). A cover task for each scenario fails `make formal` if its
-depth no longer reaches it. The 4 KiB rule for read bursts is proved
-unbounded. The same properties run as concurrent assertions in Verilator
-simulations of the formal harnesses. The test plan lists the request sizes
-that the proofs allow.
+enough for a write request to be accepted, written and reported done (step 11),
+and for every buffer read of a two-row request across output buffer banks (step
+8). The squash variants reach 12 steps for reads and 13 for writes, and the
+write variant reaches a two-row request across banks through to its done (step
+12). The completion-order tasks reach 26 and 20 steps, enough for two layers to
+be pushed, completed and popped in order (step 18). A cover task for each
+scenario fails `make formal` if its depth no longer reaches it. The 4 KiB rule
+for read bursts and the count of outstanding read bursts are proved unbounded.
+The same properties run as concurrent assertions in Verilator simulations of
+the formal harnesses. The test plan lists the request sizes that the proofs
+allow.
 
 `make synth` runs the OpenROAD flow's Yosys step on the full-size design and
 then times the netlist with OpenSTA (`syn/timing.tcl`) at 2,083 ps with the
 slow-corner libraries and `syn/constraints.sdc`. Paths from `rst_n` are left
 out, because synthesis leaves the reset net unbuffered. Every other net of more
 than 16 loads is timed a second time as a buffer tree of four loads per buffer,
-with a 10 fF load on its driver and 50 ps per tree level. On the RTL as it
-stood before the changes to the output path, the slice hazards and the
-lane-count sizing, both analyses give a worst slack of 483.2 ps, and no
-endpoint fails. The worst path runs through 33 cells from the compute walker's
-layer number (`cur` in gw_seq_compute) through the plan select to the band's
-top row. That select has been registered since the run, so the next path,
-504.9 ps in gw_seq_act, is expected to be the worst. `syn/timing_summary.py`
+with a 10 fF load on its driver and 50 ps per tree level. The last run took
+2 hours on the shared machine, on the RTL before the registered reads-done
+flags of gw_seq_hazard, the full read runs of later tiles and the slot sizing
+fix in gw_seq_plan. Both analyses give a worst slack of 30.2 ps, and no
+endpoint fails. The worst path runs through 47 cells from the read counters of
+gw_seq_hazard (`received`) through the write release to the cursor address of
+gw_seq_write. The reads-done flags on that path have been registered since,
+and the path that is now worst has not been measured. `syn/timing_summary.py`
 prints these figures and fails when a section of the report is missing or the
 slack is negative.
 
-Gate level, on the netlist of `make synth-reduced`:
+Gate level, on the netlist of `make synth-reduced` (the RTL before the changes
+named above and the planned flag of the compute walker):
 
 | Check | Result | Target that measured it |
 |---|---|---|
-| Reset from X in Icarus with the platform's cell models and behavioural RAM models, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | passed | `make gate-reset` |
-| One four-lane case (`reduced_conv3x3_c4`) on the netlist in Verilator | not completed, see the known issues | `make gate-test` |
+| Reset from X in Icarus with the platform's cell models and a behavioural RAM model, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | passed | `make gate-reset` |
+| One four-lane 3×3 layer (`reduced_gate_conv3x3`) in Icarus with every flop starting at zero, pushed over APB, served over AXI from a memory image, record and all 128 output bytes compared with the model | passed | `make gate-test` |
 
-Not run yet: placement and routing in `make pnr`, and `make synth` on the
-RTL as it now stands.
+The gate-level layer test takes about 5 minutes and 8.3 GB, at about 5 cycles a
+second.
 
 ## Known issues
 
@@ -201,78 +233,87 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built, or a weakness found by review. Failing cases are also listed in
 `dv/known_failures.txt`, so they run in every `make test` without failing it.
 
-- `make pnr` has not been run past synthesis. The reduced configuration, at
-  the smallest lane count the array supports, synthesizes to 844,145 cells
-  (`make synth-reduced`, 52 minutes on the shared machine), 21 times the size
-  up to which the stock flow takes a block whole, and placement and routing
-  were not started on it. The layout criteria (every net routed, no router
-  DRC violation, no negative setup or hold slack at WC and BC at 2,083 ps)
-  therefore have no figure, and `syn/pnr_report.py` has not yet read real
-  reports. The 36 line readers of gw_act_buf are 451,021 cells and do not
-  depend on the lane count. A layout needs either unit-by-unit runs, each unit
-  behind a wrapper with flat ports and from the same config and constraints,
-  or a much smaller line reader.
-- The gate-level top-level test (`make gate-test`) has not completed. Yosys
-  maps the 844,145-cell netlist onto its own gates from the cell libraries in
-  about seven minutes (8.4 GB peak), and Verilator translates it in about 25
-  minutes with 11.2 GB, but compiling the generated C++ exhausted the shared
-  machine's memory and was stopped. The Icarus reset check on the same
-  netlist passes.
-- Depthwise 3×3 56×56 with 64 channels keeps the array 71.1% busy in planar
-  output (`perf_dw_56x56`) and 73.3% into a row-interleaved output
-  (`perf_dw_56x56_interleaved`), against the 80% target. Output rows are now
-  written whole slots at a time per channel, or row by row across the
-  channels where they are contiguous, in evenly sized slots. The perf monitor
-  of `make perf` now puts most idle cycles on missing line data (3,274 and
-  3,672 cycles): every tile of the layer starts its reads with runs of 2 and 4
-  rows, whose small bursts leave the read channel latency-bound, and the
-  array ends about one run set after the last read. In planar output the tail
-  after the last beat is 1,120 cycles, the drain of the last 14-row slot plus
-  one response latency. Starting the tiles after a layer's first with full
-  runs, and tapering the last runs of a layer, are the next steps. The target
-  has been attempted four times (ramped output slots, AW ahead of W, the
-  output path above, and read runs of 8 and 18 rows or full first runs, which
-  either moved it by less than a point or broke the 64-cycle gap), so these
-  are the best figures that keep every other target.
+- `make pnr` has laid out 6 of the 25 layout units, all passing, and has
+  not been run as a whole. A second run of gw_act_buf_issue, gw_acc_buf_flat
+  and gw_act_buf_plan was started with the current constraints (see the
+  layout section for its result). The first run of gw_act_buf_issue stopped
+  in hold repair after CTS at the flow's buffer limit (WC hold WNS -61.9 ps),
+  because the minimum input delay of 20 ps ignored the insertion delay of the
+  flops that drive the ports. The constraints now add 140 ps for it. The other
+  units, all the RAM macro units among them, have not been run. At the
+  runtimes seen here (35 to 70 minutes for 6,000 cells on the shared machine)
+  the whole list takes well over ten hours. The logic of gw_seq, gw_act_buf,
+  gw_pe_array, gw_dma, gw_dma_wr and gw_post outside their layout units has no
+  layout of its own. No release is declared while `make pnr` does not pass.
+- The gate-level layer test (`make gate-test`) starts every flop at zero. On
+  the netlist from before the planned flag of the compute walker, the same
+  layer started from X went unknown, because the walker left its idle state
+  on a compare with a plan register that had not been written. The planned
+  flag now masks that compare and the walker's row counter is reset, but the
+  netlist has not been synthesized again, so the start from X of the layer
+  test has not been run on them. A second unknown source (`row[0]` of the
+  walker at 711 ns, with the first one held known) was not traced. The reset
+  check from X (`make gate-reset`) passes.
+- `make synth` and `make synth-reduced` were last run before the registered
+  reads-done flags, the full read runs, the slot sizing fix and the planned
+  flag. Their slack is measured before placement, with no wires and an
+  estimate for the buffering of high-fanout nets, so it is not a sign-off
+  figure, and the 30.2 ps of the full-size run leaves little room for wires.
+- Depthwise 3×3 56×56 with 64 channels keeps the array 73.6% busy in planar
+  output (`perf_dw_56x56`) and 77.4% into a row-interleaved output
+  (`perf_dw_56x56_interleaved`), against the 80% target, and 69.6% with every
+  read latency at 300 cycles (`perf_dw_56x56_rd300`, a measurement listed
+  with them). Every tile after a layer's first now starts with full read runs,
+  and output slots are written as soon as they are complete. A trace shows the
+  read channel at about 0.86 beats per cycle from the first read to the last,
+  with 16 reads outstanding 80% of the time, then about 400 cycles of compute
+  after the last read and, in planar output, a tail of about 1,250 cycles
+  for the last slot. Tapering the last read runs of a layer gave 73.9% and
+  77.5% but raised the depthwise back-to-back gap to 38 cycles and slowed the
+  1×1 and concatenation gap cases, and runs of 18 rows gave 72.9% and 76.4%,
+  so neither was kept. The target has been attempted six times, so these are
+  the best figures that keep every other target.
 - Layers that write channel slices of one row-interleaved tensor have
   overlapping byte ranges, so the second writes only after the first
   completes. The reader of such a tensor still starts on the row watermarks.
+- A 1×1 layer of width 1 (400 channels of 16 rows) reads each input word
+  about nine times in single-beat bursts, which makes it far slower than its
+  data size suggests. No rule of the specification is broken.
 - `bash .ci/run` took 32 minutes 28 seconds on this 8-core machine with
   nothing else running, against an aim of 30 minutes. The coverage build and
-  its 228 top-level cases are the longest check (1,933 s), and its
-  simulations run four at a time while the other checks finish. A second run
-  with the coverage build and simulations on all eight cores was slower (its
-  coverage build had not finished after 29 minutes), so that change was not
-  kept.
-- The formal proofs are bounded (11 and 12 steps for the DMA, 20 and 26 for
-  completion order) except the 4 KiB rule. They reach one whole request of
-  each kind and two queued layers, but not a full set of outstanding bursts or
-  a full descriptor queue, which only the Verilator runs reach. The proofs
-  allow requests of at most two rows of 32 bytes. k-induction and PDR on the
+  its top-level cases are the longest check, and the cases added since add
+  about a minute. A second run with the coverage build and simulations on all
+  eight cores was slower, so that change was not kept.
+- The formal proofs are bounded (11 to 13 steps for the DMA, 20 and 26 for
+  completion order) except the 4 KiB rule and the read burst count. They
+  reach one whole request of each kind and two queued layers, but not a full
+  set of outstanding bursts or a full descriptor queue, which only the
+  Verilator runs reach. The proofs allow requests of at most two rows of 32
+  bytes. PDR on the DMA read and write tasks stayed undecided after 15
+  minutes. PDR and k-induction on R-beat ownership and on the write burst
+  count, with harness and tracking-queue invariants, stayed undecided or
+  failed induction within 10 minutes each. k-induction and PDR on the
   completion-order harness, with queue-content invariants added, stayed
   undecided in runs of 5 to 15 minutes.
-- `make synth` (2 hours on the shared machine) was last run before the
-  current output path, slice hazards, lane-count sizing and registered plan
-  select in the compute walker, so its figures describe that earlier RTL.
-  Its slack is measured before placement, with no wires and an estimate for
-  the buffering of high-fanout nets, so it is not a sign-off figure.
+- The per-request write checks of the DMA proofs are bounded at 12 steps.
+  These reach every buffer read of a request across output buffer banks but
+  not its done. A merged request across banks, the form gw_seq issues, is
+  first done at step 13, so only separate-row requests across banks are
+  reached whole, in the 13-step squash proof.
 - Two mutants are waived (`dv/mutants/waived.txt`), both reset values that no
   port can observe: the push-check done strobe and the accumulator store's
   tail flag. Two more are proved equivalent (`dv/mutants/equivalent.txt`), one
   with eqy and one, in the adder tree, with Yosys's equiv passes directly,
   because eqy's per-partition SAT did not finish on the 145-row tree within
-  eight minutes. The file still names M29, whose row was dropped when its line
-  changed.
-- The DMA proofs tie the write request's `across` bit low, so reads of a
-  request across output buffer banks are checked only in simulation
-  (`make unit-dma` and the row-interleaved top-level cases).
-- Test gaps known from writing the tests: the random sequences put aborts and
-  resets only among independent layers, never inside a chain, and do not check
-  the saturation counts of failed or cancelled layers. No case pushes a
-  descriptor after an abort and checks its output byte for byte. The last
-  output slot's size is not swept in the sequencer unit test, and the
-  depthwise utilization cases run only with latency drawn from 50 to 300, not
-  at a fixed 300. The early-push test relies on the design reaching 16 reads
-  and 8 writes outstanding with a later layer's read first, which it did on
-  every seed tried, and fails with a message when it does not.
-
+  eight minutes.
+- Test gaps known from writing the tests: no directed case has a cancelled
+  layer read the output of a failed or aborted producer, because the model
+  reads undefined bytes there, so only the random chain segments cover it.
+  `ERR_STATUS` is checked for the bit of the failing cause, not for the
+  absence of other bits, and `ERR_ADDR` for being the address of some burst
+  that got an error response. The saturation count of a failed or cancelled
+  layer is checked against a bound that assumes no partial accumulator and no
+  write with an error response is counted. The early-push test relies on the
+  design reaching 16 reads and 8 writes outstanding with a later layer's read
+  first, which it did on every seed tried, and fails with a message when it
+  does not.

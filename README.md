@@ -138,9 +138,10 @@ has no flat boundary of its own, and gw_top only wires the units together.
 
 The units laid out so far pass every criterion: every net routed, no router
 DRC violation, and no negative setup or hold slack at WC and BC at 2,083 ps.
-None has a RAM macro. The first six were run with a minimum input delay of
-20 ps, before the constraints added the driving flops' clock insertion delay
-(140 ps) to it.
+None has a RAM macro. The first six in the table were run with a minimum
+input delay of 20 ps, before the constraints added the driving flops' clock
+insertion delay (140 ps) to it. gw_act_buf_issue was run with the current
+constraints.
 
 | Unit | Cells after synthesis | Die edge (µm) | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Runtime (min) | Peak memory (GB) | Target |
 |---|---|---|---|---|---|---|---|
@@ -150,6 +151,7 @@ None has a RAM macro. The first six were run with a minimum input delay of
 | gw_dma_wr_resp | 4,028 | 39.5 | 607.8 / 990.5 | 9.7 / 9.7 | 25.5 | 2.16 | `make pnr-unit` |
 | gw_seq_track | 5,740 | 46.8 | 766.4 / 1,046.9 | 33.5 / 15.1 | 66.9 | 2.58 | `make pnr-unit` |
 | gw_post_lane | 6,264 | 45.0 | 680.8 / 1,226.6 | 27.8 / 16.4 | 34.9 | 2.62 | `make pnr-unit` |
+| gw_act_buf_issue | 2,993 | 45.0 | 774.6 / 1,035.5 | 58.1 / 48.0 | 30.5 | 2.16 | `make pnr-unit` |
 
 Runtimes are from a machine shared with other jobs (load average about 13).
 `make pnr` as a whole has not been run, and the other units have no figure
@@ -233,14 +235,13 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built, or a weakness found by review. Failing cases are also listed in
 `dv/known_failures.txt`, so they run in every `make test` without failing it.
 
-- `make pnr` has laid out 6 of the 25 layout units, all passing, and has
-  not been run as a whole. A second run of gw_act_buf_issue, gw_acc_buf_flat
-  and gw_act_buf_plan was started with the current constraints (see the
-  layout section for its result). The first run of gw_act_buf_issue stopped
-  in hold repair after CTS at the flow's buffer limit (WC hold WNS -61.9 ps),
-  because the minimum input delay of 20 ps ignored the insertion delay of the
-  flops that drive the ports. The constraints now add 140 ps for it. The other
-  units, all the RAM macro units among them, have not been run. At the
+- `make pnr` has laid out 7 of the 25 layout units, all passing, and has
+  not been run as a whole. The first run of gw_act_buf_issue stopped in hold
+  repair after CTS at the flow's buffer limit (WC hold WNS -61.9 ps), because
+  the minimum input delay of 20 ps ignored the insertion delay of the flops
+  that drive the ports. The constraints now add 140 ps for it, and the second
+  run passed. The other units, all the RAM macro units among them, have not
+  been run to the end. At the
   runtimes seen here (35 to 70 minutes for 6,000 cells on the shared machine)
   the whole list takes well over ten hours. The logic of gw_seq, gw_act_buf,
   gw_pe_array, gw_dma, gw_dma_wr and gw_post outside their layout units has no

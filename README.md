@@ -140,8 +140,8 @@ The units laid out so far pass every criterion: every net routed, no router
 DRC violation, and no negative setup or hold slack at WC and BC at 2,083 ps.
 None has a RAM macro. The first six in the table were run with a minimum
 input delay of 20 ps, before the constraints added the driving flops' clock
-insertion delay (140 ps) to it. gw_act_buf_issue was run with the current
-constraints.
+insertion delay (140 ps) to it. gw_act_buf_issue and gw_act_buf_plan were run
+with the current constraints.
 
 | Unit | Cells after synthesis | Die edge (µm) | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Runtime (min) | Peak memory (GB) | Target |
 |---|---|---|---|---|---|---|---|
@@ -152,6 +152,7 @@ constraints.
 | gw_seq_track | 5,740 | 46.8 | 766.4 / 1,046.9 | 33.5 / 15.1 | 66.9 | 2.58 | `make pnr-unit` |
 | gw_post_lane | 6,264 | 45.0 | 680.8 / 1,226.6 | 27.8 / 16.4 | 34.9 | 2.62 | `make pnr-unit` |
 | gw_act_buf_issue | 2,993 | 45.0 | 774.6 / 1,035.5 | 58.1 / 48.0 | 30.5 | 2.16 | `make pnr-unit` |
+| gw_act_buf_plan | 6,818 | 50.1 | 864.4 / 1,136.5 | 53.6 / 51.6 | 47.1 | 3.67 | `make pnr-unit` |
 
 Runtimes are from a machine shared with other jobs (load average about 13).
 `make pnr` as a whole has not been run, and the other units have no figure
@@ -175,8 +176,8 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Gap, two 1×1 14×14 layers of eight groups | ≤ 64 cycles | 0 | `make perf` (`perf_param_gap_1x1`) |
 | Gap, reader of a tensor written by two layers | ≤ 64 cycles | 0 | `make perf` (`perf_concat_gap`) |
 | Accuracy, 40 layers against onnxruntime float Conv, within 1 LSB | ≥ 99.5% | 100% (71,960 outputs) | `make accuracy` |
-| RTL line coverage, top-level cases | ≥ 90% | 98.8% (3,111 of 3,149) | `make coverage` |
-| RTL branch coverage, top-level cases | ≥ 90% | 97.2% (1,194 of 1,229) | `make coverage` |
+| RTL line coverage, top-level cases | ≥ 90% | 98.9% (3,137 of 3,172) | `make coverage` |
+| RTL branch coverage, top-level cases | ≥ 90% | 97.5% (1,207 of 1,238) | `make coverage` |
 | Covergroup bins of the test plan | all declared bins | 118 of 118 | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 30.2 ps | `make synth` |
@@ -235,7 +236,7 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built, or a weakness found by review. Failing cases are also listed in
 `dv/known_failures.txt`, so they run in every `make test` without failing it.
 
-- `make pnr` has laid out 7 of the 25 layout units, all passing, and has
+- `make pnr` has laid out 8 of the 25 layout units, all passing, and has
   not been run as a whole. The first run of gw_act_buf_issue stopped in hold
   repair after CTS at the flow's buffer limit (WC hold WNS -61.9 ps), because
   the minimum input delay of 20 ps ignored the insertion delay of the flops
@@ -280,11 +281,13 @@ yet built, or a weakness found by review. Failing cases are also listed in
 - A 1×1 layer of width 1 (400 channels of 16 rows) reads each input word
   about nine times in single-beat bursts, which makes it far slower than its
   data size suggests. No rule of the specification is broken.
-- `bash .ci/run` took 32 minutes 28 seconds on this 8-core machine with
-  nothing else running, against an aim of 30 minutes. The coverage build and
-  its top-level cases are the longest check, and the cases added since add
-  about a minute. A second run with the coverage build and simulations on all
-  eight cores was slower, so that change was not kept.
+- `bash .ci/run` takes more than its aim of 30 minutes. The last run took
+  37 minutes 5 seconds on this 8-core machine while a synthesis, two layouts
+  and `make perf` ran beside it, and an earlier run with nothing else running
+  took 32 minutes 28 seconds. The coverage build (24 minutes in the last run)
+  and its 260 top-level cases are the longest check. A run with the coverage
+  build and simulations on all eight cores was slower, so that change was not
+  kept.
 - The formal proofs are bounded (11 to 13 steps for the DMA, 20 and 26 for
   completion order) except the 4 KiB rule and the read burst count. They
   reach one whole request of each kind and two queued layers, but not a full

@@ -110,7 +110,7 @@ at this size, depthwise included, and the 21 four-lane cases in
 `dv/tests/cases/reduced/` pass on it (`make reduced-test`, part of
 `make test`).
 
-The reduced block is still 856,064 cells (`make synth-reduced`), far more than
+The reduced block is still 855,891 cells (`make synth-reduced`), far more than
 the 40,000 cells up to which the flow takes a block whole, because the 36 line
 readers of gw_act_buf (11,468 cells each) do not shrink with the lane count. A
 1×1 beat needs 36 of them at any size. `make pnr` therefore lays out the
@@ -136,12 +136,14 @@ or a missing report.
 gw_dma_wr is split because it is 59,285 cells as a whole. The logic left out
 has no flat boundary of its own, and gw_top only wires the units together.
 
-The units laid out so far pass every criterion: every net routed, no router
-DRC violation, and no negative setup or hold slack at WC and BC at 2,083 ps.
-None has a RAM macro. The first six in the table were run with a minimum
-input delay of 20 ps, before the constraints added the driving flops' clock
-insertion delay (140 ps) to it. gw_act_buf_issue and gw_act_buf_plan were run
-with the current constraints.
+The units laid out so far have every net routed and no router DRC violation.
+All but gw_acc_buf_flat have no negative setup or hold slack at WC and BC at
+2,083 ps. gw_acc_buf_flat, the only one with RAM macros, misses hold at BC by
+6.9 ps (total -407.5 ps) on the paths from the pending-write register
+(`pend_data`) into the data pins of a macro. The first six in the table were
+run with a minimum input delay of 20 ps, before the constraints added the
+driving flops' clock insertion delay (140 ps) to it. gw_act_buf_issue,
+gw_act_buf_plan and gw_acc_buf_flat were run with the current constraints.
 
 | Unit | Cells after synthesis | Die edge (µm) | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Runtime (min) | Peak memory (GB) | Target |
 |---|---|---|---|---|---|---|---|
@@ -153,6 +155,7 @@ with the current constraints.
 | gw_post_lane | 6,264 | 45.0 | 680.8 / 1,226.6 | 27.8 / 16.4 | 34.9 | 2.62 | `make pnr-unit` |
 | gw_act_buf_issue | 2,993 | 45.0 | 774.6 / 1,035.5 | 58.1 / 48.0 | 30.5 | 2.16 | `make pnr-unit` |
 | gw_act_buf_plan | 6,818 | 50.1 | 864.4 / 1,136.5 | 53.6 / 51.6 | 47.1 | 3.67 | `make pnr-unit` |
+| gw_acc_buf_flat (2 RAM macros), fails | 7,016 | 131.3 | 853.2 / 1,452.6 | 31.0 / -6.9 | 65.0 | 5.96 | `make pnr-unit` |
 
 Runtimes are from a machine shared with other jobs (load average about 13).
 `make pnr` as a whole has not been run, and the other units have no figure
@@ -182,7 +185,7 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Mutants | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 30.2 ps | `make synth` |
 | Full-size netlist: cells, area, RAM macros | none | 1,579,698 cells, 295,701 µm², 44 macros | `make synth` |
-| Reduced netlist: cells, area, RAM macros, worst setup slack before placement | none | 856,064 cells, 140,756 µm², 15 macros, 123.2 ps | `make synth-reduced` |
+| Reduced netlist: cells, area, RAM macros, worst setup slack before placement | none | 855,891 cells, 140,715 µm², 15 macros, 515.1 ps | `make synth-reduced` |
 
 The RTL output of every accuracy layer is compared byte for byte with the
 reference model by the testbench, and the model's output is compared with
@@ -219,8 +222,11 @@ and the path that is now worst has not been measured. `syn/timing_summary.py`
 prints these figures and fails when a section of the report is missing or the
 slack is negative.
 
-Gate level, on the netlist of `make synth-reduced` (the RTL before the changes
-named above and the planned flag of the compute walker):
+`make synth-reduced` was run on the current RTL. Its worst path before
+placement, 515.1 ps, runs through 31 cells from the hazard index of
+gw_seq_hazard to the state of gw_seq_plan.
+
+Gate level, on the netlist of `make synth-reduced` of the current RTL:
 
 | Check | Result | Target that measured it |
 |---|---|---|
@@ -236,29 +242,31 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built, or a weakness found by review. Failing cases are also listed in
 `dv/known_failures.txt`, so they run in every `make test` without failing it.
 
-- `make pnr` has laid out 8 of the 25 layout units, all passing, and has
-  not been run as a whole. The first run of gw_act_buf_issue stopped in hold
+- `make pnr` has laid out 9 of the 25 layout units, and has not been run as a
+  whole. Eight pass. gw_acc_buf_flat, the first unit with RAM macros, is
+  routed without DRC violations but misses hold at BC by 6.9 ps (total
+  -407.5 ps) from `pend_data` into the macro data pins, after one run. The first run of gw_act_buf_issue stopped in hold
   repair after CTS at the flow's buffer limit (WC hold WNS -61.9 ps), because
   the minimum input delay of 20 ps ignored the insertion delay of the flops
   that drive the ports. The constraints now add 140 ps for it, and the second
-  run passed. The other units, all the RAM macro units among them, have not
-  been run to the end. At the
+  run passed. The other units, the other RAM macro units among them, have
+  not been run. At the
   runtimes seen here (35 to 70 minutes for 6,000 cells on the shared machine)
   the whole list takes well over ten hours. The logic of gw_seq, gw_act_buf,
   gw_pe_array, gw_dma, gw_dma_wr and gw_post outside their layout units has no
   layout of its own. No release is declared while `make pnr` does not pass.
-- The gate-level layer test (`make gate-test`) starts every flop at zero. On
-  the netlist from before the planned flag of the compute walker, the same
-  layer started from X went unknown, because the walker left its idle state
-  on a compare with a plan register that had not been written. The planned
-  flag now masks that compare and the walker's row counter is reset, but the
-  netlist has not been synthesized again, so the start from X of the layer
-  test has not been run on them. A second unknown source (`row[0]` of the
-  walker at 711 ns, with the first one held known) was not traced. The reset
-  check from X (`make gate-reset`) passes.
-- `make synth` and `make synth-reduced` were last run before the registered
-  reads-done flags, the full read runs, the slot sizing fix and the planned
-  flag. Their slack is measured before placement, with no wires and an
+- The gate-level layer test (`make gate-test`) starts every flop at zero.
+  Started from X, the same layer goes unknown: `m_axi_awvalid`, `wvalid`,
+  `arvalid`, `bready`, `rready` and `irq_done` are unknown from cycle 401.
+  On the earlier netlist this happened from cycle 306, because the compute
+  walker left its idle state on a compare with a plan register that had not
+  been written. The walker now leaves idle on a reset planned flag and its row
+  counter is reset, which moved the failure to cycle 401. The next unknown
+  source has not been traced, so it is not known whether it is a register
+  that relies on its initial value or the pessimism of the cell models. The
+  reset check from X (`make gate-reset`) passes on the same netlist.
+- `make synth` was last run before the registered reads-done flags, the full
+  read runs, the slot sizing fix and the planned flag. Their slack is measured before placement, with no wires and an
   estimate for the buffering of high-fanout nets, so it is not a sign-off
   figure, and the 30.2 ps of the full-size run leaves little room for wires.
 - Depthwise 3×3 56×56 with 64 channels keeps the array 73.6% busy in planar

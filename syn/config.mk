@@ -27,6 +27,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
+
+# Hold is repaired on global-route parasitics, and detailed routing adds a few
+# picoseconds of skew on the short paths into the RAM data pins. Repair aims 20 ps
+# above zero so that the routed unit keeps positive hold slack at BC.
+export HOLD_SLACK_MARGIN = 20
 export PLACE_DENSITY = 0.55
 export NUM_CORES ?= $(shell nproc)
 

@@ -67,8 +67,9 @@ Units
        saturation count, pooling, transposer, output buffer
      - 8 parameter groups, 32 KiB output buffer in 16 banks
 
-Units connect through SystemVerilog interfaces with modports, defined beside
-the package. All RAMs are instances of ``gw_ram_sp``, a one-port RAM wrapper
+Units connect through SystemVerilog interfaces with modports (``rtl/if``).
+gw_top instantiates the units and brings the APB and AXI signals out as flat
+ports. All RAMs are instances of ``gw_ram_sp``, a one-port RAM wrapper
 whose read data is valid in the cycle after the read and undefined at other
 times. In synthesis with ``GW_ASAP7_MACROS`` defined it maps arrays larger than
 4,096 bits onto ``fakeram7_256x256`` or ``fakeram7_64x256`` macros.
@@ -86,8 +87,9 @@ Activation lines
 
 The store has eight banks. Word a is in bank
 ``(a[2:0] + a[5:3] + 2 * a[8:6] + 3 * a[11:9]) mod 8`` at row ``a[11:3]``.
-The skew keeps the readers of one window column in different banks at stride
-2, where plain low-bit banking cut the beat rate to about 0.6 per cycle.
+Lines are placed at a fixed word pitch, and with low-bit banking every reader
+of a window column would fall in one bank whenever that pitch is a multiple
+of eight words. The weighted sum spreads them over the banks.
 
 A line is one input row of one channel. It occupies ``LW = ceil(W / 32)``
 consecutive words with byte x of the row at byte x mod 32 of word x / 32. The
@@ -155,7 +157,8 @@ rows that gw_post reports written. A layer is written in one of two modes.
        covers the slot's rows, which gw_dma merges into one range when
        ``out_row_pitch`` equals Wo.
    * - row
-     - ``out_ch_pitch`` equals Wo (row-interleaved output)
+     - ``out_ch_pitch`` equals Wo and the slot has more than one channel
+       (row-interleaved output)
      - One output row, as soon as it is written. One request covers that row
        of every channel of the slot, read across the banks.
 
@@ -227,12 +230,13 @@ buffer, row i read from bank ``src[OBUF_AW-1:OBUF_LAW]`` at local word
 ``base + i * pitch``. With ``across`` set, row i is instead read from bank
 ``src[OBUF_AW-1:OBUF_LAW] + i`` at local word ``src[OBUF_LAW-1:0]``, which
 writes one output row of consecutive channels, and the request has at most as
-many rows as there are banks from the first one. Rows that are merged into one linear range still start
-at their own buffer words. gw_dma strobes exactly the bytes of the rows. Every
-accepted request gives exactly one ``src_done`` pulse when all its words have
-been read from the buffer and one ``done`` pulse when all its write responses
-have arrived, each in request order. ``done_err`` goes with ``done`` when a
-response was an error. Requests of a squashed layer still give both pulses.
+many rows as there are banks from the first one. Rows that are merged into one
+linear range still start at their own buffer words. gw_dma strobes exactly the
+bytes of the rows. Every accepted request gives exactly one ``src_done`` pulse
+when all its words have been read from the buffer and one ``done`` pulse when
+all its write responses have arrived, each in request order. ``done_err`` goes
+with ``done`` when a response was an error. Requests of a squashed layer still
+give both pulses.
 
 DMA control (``gw_dma_ctl_if``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -253,15 +257,15 @@ A segment is one output row of one chunk. gw_act_buf emits ``out_width`` beats
 for it, one per output column ox from 0, in order and after the beats of
 earlier segments. For 3×3 and depthwise segments, group i and tap t of the beat
 carry the byte at column ``(stride2 ? 2*ox : ox) - pad_left + t mod 3`` of the
-line at ``row_addr[t / 3] + i * chan_stride``. For 1×1 segments, group s and tap
-t carry channel j = 9s + t, from column ``stride2 ? 2*ox : ox`` of the line at
-``row_addr[0] + j * chan_stride``. A byte is padding when its row is flagged in
-``row_pad``, its column is negative or at least ``in_width``, or its channel
+line at ``row_addr[t / 3] + i * chan_stride``. For 1×1 segments, group s and
+tap t carry channel j = 9s + t, from column ``stride2 ? 2*ox : ox`` of the line
+at ``row_addr[0] + j * chan_stride``. A byte is padding when its row is flagged
+in ``row_pad``, its column is negative or at least ``in_width``, or its channel
 index is at least ``chan_count``. Groups that the mode does not use are
 padding.
 
-The beat tag is ``seg.tag`` with ``pixel`` increased by ox and ``out_col`` set to
-ox. ``chunk_first`` is kept on the first beat only. ``pslot_end`` and
+The beat tag is ``seg.tag`` with ``pixel`` increased by ox and ``out_col`` set
+to ox. ``chunk_first`` is kept on the first beat only. ``pslot_end`` and
 ``slot_end`` are kept on the last beat only, and ``row_end`` is set on the last
 beat. ``done`` pulses once the segment's last beat has issued and its lines are
 no longer read. gw_seq sends a segment only when its lines have arrived, its
@@ -295,28 +299,89 @@ fill order into the stationary sets, block j into set j mod 2, counting from
 reset or flush. A depthwise block fills slot 0 of every lane and zeroes slots 1
 to 3. Block j is copied once it is complete in the ring and, for j >= 2, once
 the first beat of block j - 1 has been seen on ``gw_mult_if`` (tag
-``chunk_first``). ``block_loaded`` then pulses, with ``block_bad`` when any code
-of the block was illegal. gw_seq frees the block's ring words on that pulse,
-issues no beat of a bad block, and tags the beats of block j with
-``wset = j mod 2``.
+``chunk_first``). ``block_loaded`` then pulses, with ``block_bad`` when any
+code of the block was illegal. gw_seq frees the block's ring words on that
+pulse, issues no beat of a bad block, and tags the beats of block j with ``wset
+= j mod 2``.
 
 Post-processing (``gw_post_ctl_if``, ``gw_obuf_rd_if``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 gw_post pulses ``pslot_loaded`` when a group's last word has arrived, with one
 ``pslot_bad`` bit per malformed record. gw_seq decides which records count. A
-beat uses the slot named by ``tag.pslot``. ``pslot_released``
-pulses once the beat tagged ``pslot_end`` has its outputs in the buffer.
-``row_done`` pulses once per output row, in the cycle after the word that
-holds the row's last column is written (with pooling, only for the odd row of
-each pair). ``sat_valid`` carries the saturated outputs of one beat among its
-``out_chans`` channels. Without pooling output ox of channel l goes to byte
-ox mod 32 of local word ``out_addr + ox / 32`` in bank l. With pooling, gw_seq
-computes only the even part of the map, so every column and row has a partner,
-and gw_post writes the maximum of each 2×2 block at column ``out_col / 2`` of
-the row at ``tag.out_addr`` when ``pool_row_odd`` is set. The output buffer port gives
+beat uses the slot named by ``tag.pslot``. ``pslot_released`` pulses once the
+beat tagged ``pslot_end`` has its outputs in the buffer. ``row_done`` pulses
+once per output row, in the cycle after the word that holds the row's last
+column is written (with pooling, only for the odd row of each pair).
+``sat_valid`` carries the saturated outputs of one beat among its ``out_chans``
+channels. Without pooling output ox of channel l goes to byte ox mod 32 of
+local word ``out_addr + ox / 32`` in bank l. With pooling, gw_seq computes only
+the even part of the map, so every column and row has a partner, and gw_post
+writes the maximum of each 2×2 block at column ``out_col / 2`` of the row at
+``tag.out_addr`` when ``pool_row_odd`` is set. The output buffer port gives
 gw_post's own writes priority. Reads from gw_dma return in order with any
 latency and are never back-pressured.
+
+Datapath
+--------
+
+Line readers
+~~~~~~~~~~~~
+
+gw_act_buf accepts a fill word in every cycle out of reset, so the DMA never
+waits on the activation store. Segments wait in a four-entry queue. The planner
+(gw_act_buf_plan) turns each segment into the word requests of its line
+readers, and the store (gw_act_buf_store) serves them from the eight banks,
+oldest request first in each bank, lowest reader first among equals. A fill
+write takes its bank outright in the cycle it arrives. Each reader
+(gw_act_buf_line) holds up to three words of its line and presents the bytes of
+its three tap columns. The beat walker (gw_act_buf_issue) steps one output
+column per cycle, moves the tap columns by one or two bytes for stride 1 or 2,
+and frees a word once no later column needs it.
+
+There are ``max(3 · LANES, 36)`` readers, 48 at full size. A 3×3 or depthwise
+beat uses three readers per input-channel group (one per kernel row), and a
+1×1 beat uses 36, one per input channel, so 36 readers remain in the reduced
+build. Padded bytes leave the walker as zero, so stale ring data never toggles
+the array.
+
+Array and accumulators
+~~~~~~~~~~~~~~~~~~~~~~
+
+gw_mult_bank registers d = x - zx and its odd multiples for all 144
+generators one cycle after the beat. gw_pe_array has three register stages.
+The first selects, shifts and signs each of a lane's 36 terms and reduces them
+in the first carry-save levels, the second finishes the carry-save tree, and
+the third is the final add. Each term enters the tree offset to an unsigned
+row, and its negation enters as a one's complement with the carry-in as a
+separate bit. The lane removes the offsets at the end, and the tree works
+modulo 2^32, which is exact because the accumulator never leaves 32 bits.
+
+gw_acc_buf has four stages. Stage a issues the read of a pixel pair on the
+even pixel of a later pass, stage b takes the read data or, when the pair has
+been written since, the pending write, stage c adds, and stage d registers
+the result. The RAM has one port, so a pair is read once and written once per
+pass, the pending-write register holds the last pair until a cycle without a
+read, and stage c takes its prior value from the result of the cycle before
+or from the pair being built when the same pixel meets itself. The unpaired
+even pixel at the end of an odd pass stays in a tail register instead of the
+RAM. Last-pass results go to gw_post and are not stored.
+
+Post-processing
+~~~~~~~~~~~~~~~
+
+Each of the 16 gw_post lanes adds the bias, forms the four scale terms of the
+biased accumulator as shifts, sums them into the 56-bit product, and shifts and
+rounds it. It keeps a ten-bit window of the result, beyond which the output
+saturates whatever the zero point, then adds the zero point and clamps. The
+arithmetic right shift floors, so the lane adds one to a positive result when
+the half bit is set, and to a negative one only when a bit below the half bit
+is set as well. Both give round half away from zero. An adder tree counts the
+saturated outputs of the channels in use. The transposer collects the 16
+channel outputs of each beat into the output words of their banks. With pooling
+the even column waits in a hold register, and the odd row reads back the maxima
+of the even row in the cycle of a word's last column and writes the merged word
+in the next.
 
 Ordering between layers
 -----------------------
@@ -363,7 +428,8 @@ products form Co·CP and H·RP for the layout test. The last two cycles check
 that the remainder is zero, that k is a multiple of the lane count below
 1,024 in magnitude, and that the consumer's channels are inside the
 producer's or the joint tensor is planar (output span ≤ Co·CP) or row
-interleaved (joint span ≤ H·RP). The spans are the closed ranges already held for the push checks,
+interleaved (joint span ≤ H·RP). The spans come from the closed ranges of
+the push checks, which gw_seq_range works out again when the layer is planned,
 so no other product is needed. With three older layers in flight the checks
 add at most 42 cycles to planning, which overlaps the older layers' work.
 
@@ -399,8 +465,9 @@ reader of a concatenated input computes the blocks whose producers are done
 while the last producer's rows are still being written.
 
 A failing producer is squashed together with every later layer, so its
-consumers are cancelled. A walker waiting on a watermark holds no request
-that the drain waits for, and the flush at the end of the drain clears entries, watermarks and walkers.
+consumers are cancelled. A walker waiting on a watermark holds no request that
+the drain waits for, and the flush at the end of the drain clears entries,
+watermarks and walkers.
 
 Performance
 -----------
@@ -456,7 +523,8 @@ just above the 270 that a 300-cycle read latency needs at 0.9 beats per cycle.
 A row can be computed only once the run holding it has arrived for all 16
 channels, so at the end of the layer the array finishes about one run set
 (16 runs) after the last read. The first tile of a layer starts its reads
-with runs of 2, 4 and 8 rows, so that compute can start early. Every later
+with runs of 2, 4 and 8 rows (the first run is 3 rows without top padding,
+then doubles), so that compute can start early. Every later
 tile is read while the array computes the tile before it, and its runs start
 at the full size, because runs of 2 and 4 rows would leave the read channel
 latency-bound at every tile start.

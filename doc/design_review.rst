@@ -1,16 +1,20 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it
-and who worked concrete cases through it. Rows 1 to 9 come from that review,
-and rows 10 to 14 from a second reading of the plan against the requirements.
-Rows 15 and 16 come from the review of the change that lets a layer start on
-the row watermarks of channel slices and concatenated inputs, and rows 17 to
-21 from the review of the change to the depthwise output path.
-The plan was fixed for every case below except where the fix column says
-otherwise. The last column names the test or run that covers the case. Test names
-are case files in ``dv/tests/cases`` run by ``make test``, or unit testbench
-targets.
+Each row is a failing case that was worked through the plan before the design
+or the change was built. Rows 1 to 9 come from the review of the plan before
+design work, and rows 10 to 14 from a second reading of the plan against the
+requirements. Rows 15 and 16 come from the review of the change that lets a
+layer start on the row watermarks of channel slices and concatenated inputs,
+and rows 17 to 21 from the review of the change to the depthwise output path.
+
+The plan was fixed for every case except where the fix column says otherwise.
+The last column names the test or run for the case. Test names are case files
+in ``dv/tests/cases`` run by ``make test`` (the ``perf_*`` cases also by
+``make perf``), directed tests (``dir_*``, also run by ``make test``), or unit
+testbench targets. A figure in a row is from the named target. A row whose
+case fails says so, and the case is listed in ``dv/known_failures.txt`` and in
+the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -20,7 +24,7 @@ targets.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - 1
      - A single-pass layer with several groups (depthwise 56×56×64) changed
        group while the next group's parameter records were still behind
@@ -29,7 +33,9 @@ targets.
      - high
      - The beat tag names a parameter slot, gw_post holds eight slots, and a
        segment issues only when its slot is loaded.
-     - ``conv3x3_single_pass_groups``, ``conv1x1_single_pass_groups``, ``dw_single_pass_groups`` (read latency 50 to 300, a different record per channel). Pass.
+     - ``conv3x3_single_pass_groups``, ``conv1x1_single_pass_groups``,
+       ``dw_single_pass_groups`` (read latency 50 to 300, a different record
+       per channel).
    * - 2
      - An illegal weight code in the next layer, fetched while the current
        layer computed, was charged to the current layer, and the next layer
@@ -39,7 +45,8 @@ targets.
      - Errors are charged to the layer whose request caused them. Earlier
        layers complete normally, later ones are cancelled, and every accepted
        descriptor gets exactly one record.
-     - ``err_weight_code_next``, ``err_slverr_last_write``, ``err_decerr_last_write``, ``err_oldest_wins``. Pass.
+     - ``err_weight_code_next``, ``err_slverr_last_write``,
+       ``err_decerr_last_write``, ``err_oldest_wins``.
    * - 3
      - 3×3 with padding 1 on a 1×1 map with pooling has an empty output. No
        write was issued, the layer never completed, and every later layer
@@ -47,7 +54,8 @@ targets.
      - high
      - An empty output is refused at push (check 7). Completion means last
        beat retired and all issued writes acknowledged.
-     - ``push_empty_output`` (every empty case refused with code 7, and a legal layer with a 1×1 pooled output). Pass.
+     - ``push_empty_output`` (every empty case refused with code 7, and a legal
+       layer with a 1×1 pooled output).
    * - 4
      - After an R-channel SLVERR with 15 reads of 512 bytes outstanding,
        software cleared the error and pushed, and the old layer's beats and
@@ -56,7 +64,12 @@ targets.
      - Pushes are refused while draining, and records are written only when
        nothing is outstanding. A reset of the block alone is preceded by an
        abort.
-     - ``err_slverr_read`` (error with reads outstanding, the later layer cancelled), ``dir_abort_write`` (abort during a write burst), ``dir_reset_mid`` (reset in traffic, then an access in the first cycle after reset). ``dir_push_after_error`` (16 reads and 8 writes outstanding when the error hits, the error cleared and a descriptor pushed as soon as the status shows it). Pass.
+     - ``err_slverr_read`` (error with reads outstanding, the later layer
+       cancelled), ``dir_abort_write`` (abort during a write burst),
+       ``dir_reset_mid`` (reset in traffic, then an access in the first cycle
+       after reset). ``dir_push_after_error`` (16 reads and 8 writes
+       outstanding when the error hits, the error cleared and a descriptor
+       pushed as soon as the status shows it).
    * - 5
      - On one-port macros with pixels interleaved over macros, a 10×5 output
        put pixel 48's write and pixel 0's read in one macro in the same cycle
@@ -64,13 +77,15 @@ targets.
      - medium
      - Pixel-pair words read once and written once per pass, with a one-pair
        write buffer covered by the bypass.
-     - ``make unit-acc_buf`` (1, 2, 3, odd and up to 1,024 pixels, random gaps, bypass), ``conv3x3_out7x7``, ``conv3x3_out10x5``. Pass.
+     - ``make unit-acc_buf`` (1, 2, 3, odd and up to 1,024 pixels, random gaps,
+       bypass), ``conv3x3_out7x7``, ``conv3x3_out10x5``.
    * - 6
      - Chained 56×56 layers waited for the producer to complete, leaving about
        1,450 idle cycles against 64.
      - medium
      - Per-group row watermarks gate each line read of an exact chain.
-     - ``perf_back_to_back`` and ``perf_chain_56x56`` measure the gap (``make perf``), ``conv3x3_chain_last_slot`` checks the bytes. Pass.
+     - ``perf_back_to_back`` and ``perf_chain_56x56`` measure the gap
+       (``make perf``), ``conv3x3_chain_last_slot`` checks the bytes.
    * - 7
      - Depthwise with a planar input fetched one 56-byte row per burst, which
        kept the array at most about 31% busy.
@@ -105,7 +120,6 @@ targets.
        parameter range is refused at push (check 9). The hazard rules look
        only at earlier layers.
      - ``push_in_place`` (refused with code 9), ``conv3x3_chain_pingpong``.
-       Pass.
    * - 11
      - Layer N + 1 fails on an illegal weight code, and later a write of layer
        N returns SLVERR. Whether N or N + 1 is the failing layer, and which
@@ -114,14 +128,14 @@ targets.
      - The failing layer is the oldest layer with an error, even when its
        error arrives later. Every younger layer is cancelled and the log is
        written from the failing layer when the drain ends.
-     - ``err_oldest_wins``. Pass.
+     - ``err_oldest_wins``.
    * - 12
      - Two independent 1×1 layers on 14×14 with 32 to 128 channels. With two
        parameter sets, layer B's first records could be fetched only when A's
        last group was issuing, so the array idled for more than 120 cycles.
      - medium
      - gw_post holds eight parameter groups, fetched ahead in need order.
-     - ``perf_param_gap_1x1`` (``make perf``). Pass, gap 0.
+     - ``perf_param_gap_1x1`` (``make perf``). Gap 0.
    * - 13
      - Depthwise 56×56 with 64 channels. Read runs of at least 512 bytes and
        output slots of 14 rows leave a tail at the end of the last tile that
@@ -140,7 +154,7 @@ targets.
      - A reader whose input is matched to the outputs of older layers gates
        each line on the row watermark of the producer of its channel (rows 15
        and 16).
-     - ``perf_concat_gap`` (``make perf``). Pass, gap 0.
+     - ``perf_concat_gap`` (``make perf``). Gap 0.
    * - 15
      - A reader looks up the producer of its next line (channel 40, producer
        in plan slot 2) and then stalls. The producer completes and is
@@ -155,7 +169,7 @@ targets.
        than the reader.
      - Unit sequencer test 27 (``make unit-seq``) holds the read port on the
        reader's first line until the producer's slot holds a new layer and the
-       watermark has moved on. Pass. Run on a copy without the two checks, it
+       watermark has moved on. Run on a copy without the two checks, it
        hangs.
    * - 16
      - ``perf_concat_gap``. The second writer computes both of its output
@@ -167,7 +181,7 @@ targets.
      - A 3×3 layer of one output group is planned in blocks of one group of
        input channels. Its tiles are fetched once either way, and the reader
        computes channels 0 to 47 while the last 16 wait on the watermark.
-     - ``perf_concat_gap`` (``make perf``). Pass, gap 0 (990 with watermarks
+     - ``perf_concat_gap`` (``make perf``). Gap 0 (990 with watermarks
        alone). Unit sequencer test 23 (gap 924 before the change, 0 after,
        also 0 with read and write latency fixed at 50 and at 300).
    * - 17
@@ -179,18 +193,20 @@ targets.
      - The planner evens the slots of a band out (``ceil(rows / n)`` rows for
        the ``n`` slots needed at the cap), 14 rows at Ho = 56.
      - ``perf_dw_56x56`` (``make perf``) with the idle cycles split by cause.
-       Output-space idle went from 1,448 cycles before the change to 230. Fails on utilization, listed in the known issues.
+       Output-space idle went from 1,448 cycles before the change to 230.
+       Fails on utilization, listed in the known issues.
    * - 18
      - The same layer at its start. The ramp slots of 1, 2, 4 and 8 rows give
        64 channel requests of 4 to 28 beats, and with 8 bursts outstanding the
        array waits for space behind them, about 240 cycles with latency drawn
-       from 50 to 300 and 730 at a fixed 300.
+       from 50 to 300, and an estimated 730 with every latency at 300.
      - medium
      - Not changed. The ramp is kept because it lets the first rows of a
        layer fit beside the slots of the layer before it. The measured cost
        is within the output-space idle of row 17.
-     - ``perf_dw_56x56`` (``make perf``), idle cycles by cause. The fixed
-       300-cycle latency was not run.
+     - ``perf_dw_56x56`` (``make perf``), idle cycles by cause. No case fixes
+       the write-response latency at 300 cycles, and
+       ``perf_dw_56x56_rd300`` fixes only the read latency.
    * - 19
      - The same layer at its end. Splitting the last slot into smaller pieces
        in channel mode gives 32 bursts of 11 to 18 beats, and every 8 of them
@@ -209,7 +225,7 @@ targets.
        request.
      - ``dw_c5``, ``dw_c20``, ``dw_odd_width``, ``pool_dw`` and the gw_seq
        unit tests, with assertions on, among them tests 29 to 31, which sweep
-       the last slot's size. Pass.
+       the last slot's size.
    * - 21
      - An abort or a failing layer in mid-slot, with rows counted for a piece
        that never forms and requests still in gw_dma. Clearing the request
@@ -223,5 +239,6 @@ targets.
        that the marks are empty and no piece is being issued at the flush.
      - ``abort_write_burst``, ``abort_write_burst_late``,
        ``abort_dw_interleaved`` (row mode), ``dir_abort_write`` seeds 1 to
-       10 and the ``err_*`` cases. Pass. No case yet checks a descriptor
-       pushed after an abort byte for byte.
+       10 and the ``err_*`` cases. ``push_after_abort`` pushes two layers
+       after an abort in a write burst and compares their output byte for
+       byte.

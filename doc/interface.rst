@@ -82,11 +82,13 @@ All ports are synchronous to ``clk``. The reference implementation clock is
    * - ``irq_done``
      - out
      - 1
-     - Level interrupt, ``IRQ_STATUS.DONE`` and ``IRQ_ENABLE.DONE``.
+     - Level interrupt, high while ``IRQ_STATUS.DONE`` and ``IRQ_ENABLE``
+       bit 0 are both set.
    * - ``irq_error``
      - out
      - 1
-     - Level interrupt, ``IRQ_STATUS.ERROR`` and ``IRQ_ENABLE.ERROR``.
+     - Level interrupt, high while ``IRQ_STATUS.ERROR`` and ``IRQ_ENABLE``
+       bit 1 are both set.
 
 Reset
 -----
@@ -94,16 +96,18 @@ Reset
 ``rst_n`` is sampled on the rising edge of ``clk``. While it is low the block
 accepts no transfer on any port: ``pready``, ``m_axi_rready`` and
 ``m_axi_bready`` are low, and ``m_axi_awvalid``, ``m_axi_wvalid`` and
-``m_axi_arvalid`` are low. There is one reset for the whole block, so a reset
-of one part alone does not exist.
+``m_axi_arvalid`` are low, from the first cycle in which ``rst_n`` is low. The
+block has one clock and one reset, so no part of it can be reset alone.
 
-A reset drops every transaction in flight. The AXI interconnect and the APB
-bridge must be reset together with the block. Software that resets the block
-alone must first abort and wait for ``STATUS.BUSY`` to clear.
+A reset drops every transaction in flight, so the AXI interconnect and the APB
+bridge are normally reset together with the block. Before the block is reset
+alone, software must write ``CTRL.ABORT`` and wait for ``STATUS.BUSY`` to
+clear, so that no AXI transaction is outstanding.
 
-After reset the queue is empty, no record is held, every register except
-``ID`` reads as zero, and the block is idle. An APB access in the first cycle after
-``rst_n`` rises is served normally.
+After reset the queue is empty, no record is held, ``ID`` reads its fixed
+value, ``CYCLE`` counts from zero, every other register reads as zero, and the
+block is idle. An APB access in the first cycle after ``rst_n`` rises is
+served normally.
 
 Data formats
 ------------
@@ -179,17 +183,17 @@ term 2 is bits 15:8. Each term has this layout:
      - exponent e
      - 0 to 4
 
-The weight is w = s1·m1·2^e1 + s2·m2·2^e2 with s = -1 when the sign bit is set,
-so |w| <= 224. A term with m = 0 is zero whatever its sign. Any other magnitude
+The weight is w = s1·m1·2^e1 + s2·m2·2^e2 with s = -1 when the sign bit is
+set, so w lies in -224 to 224. A term with m = 0 is zero whatever its sign. Any other magnitude
 or exponent value, or a set reserved bit, makes the code illegal.
 
 Weight blob
 ~~~~~~~~~~~
 
 The weights of a layer are one contiguous blob at ``WGT_BASE``, read linearly.
-``WGT_BASE`` and ``PARAM_BASE`` can be any byte address.
 It is a sequence of blocks ordered by output-channel group g and then by
-input-channel chunk k:
+input-channel chunk k. ``WGT_BASE`` and ``PARAM_BASE`` can be any byte
+address.
 
 .. list-table::
    :header-rows: 1
@@ -216,7 +220,9 @@ input-channel chunk k:
      - (lane * 9 + tap)
 
 Block (g, k) starts at ``WGT_BASE + (g * chunks + k) * block_bytes`` and code
-index i lies at byte offset 2i in the block. Lane l is output channel
+index i lies at byte offset 2i in the block. The blob is
+groups · chunks · block_bytes long, with Co / 16 groups, or ceil(C / 16) for
+depthwise. Lane l is output channel
 16g + l. In a 3×3 block, slot s is input channel 4k + s and tap t is kernel
 position (ky, kx) = (t / 3, t mod 3). In a 1×1 block, slot s and tap t form
 input channel 36k + 9s + t. In a depthwise block, lane l is channel 16g + l and
@@ -296,7 +302,7 @@ p = acc · S is exact in 56 bits. With r the right shift,
     y = min(max(v, lo), hi)
 
 where round_half_away(p / 2^r) is p for r = 0 and otherwise
-sign(p) · floor((|p| + 2^(r-1)) / 2^r). An output is saturated when v lies
+``sign(p) · floor((abs(p) + 2^(r-1)) / 2^r)``. An output is saturated when v lies
 outside [-128, 127]. Clamping to lo and hi alone does not make an output
 saturated.
 
@@ -471,6 +477,9 @@ Descriptor push
 A write to ``PUSH`` is refused, with ``pslverr`` high, in these cases, checked
 in this order. ``ERR_CHECK`` takes the code of the refusing check. Only the
 checks marked malformed set ``ERR_STATUS.MALFORMED`` and ``IRQ_STATUS.ERROR``.
+Checks 1 and 2 look at the state in the last wait state of the push, the cycle
+before ``pready`` rises, so a drain that starts or a record that is written
+during the wait states counts.
 
 .. list-table::
    :header-rows: 1
@@ -511,12 +520,29 @@ checks marked malformed set ``ERR_STATUS.MALFORMED`` and ``IRQ_STATUS.ERROR``.
        range.
      - yes
 
-The ranges are closed byte intervals: input from ``IN_BASE`` to
-``IN_BASE + (C-1)·ICP + (H-1)·IRP + W - 1``; output from ``OUT_BASE`` to
-``OUT_BASE + (Co-1)·OCP + (Ho-1)·ORP + Wo - 1``; weights from ``WGT_BASE``
-for the blob's length; parameters from ``PARAM_BASE`` for 256 bytes per
-group. An accepted descriptor takes a completion slot at once, so its record
-can never be lost.
+The ranges of checks 8 and 9 are closed byte intervals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Range
+     - First byte
+     - Last byte
+   * - input
+     - ``IN_BASE``
+     - ``IN_BASE + (C-1)·ICP + (H-1)·IRP + W - 1``
+   * - output
+     - ``OUT_BASE``
+     - ``OUT_BASE + (Co-1)·OCP + (Ho-1)·ORP + Wo - 1``
+   * - weights
+     - ``WGT_BASE``
+     - ``WGT_BASE`` plus the blob length, minus 1
+   * - parameters
+     - ``PARAM_BASE``
+     - ``PARAM_BASE + 256·groups - 1``
+
+An accepted descriptor takes a completion slot at once, so its record cannot
+be lost.
 
 Execution and ordering
 ----------------------
@@ -645,9 +671,9 @@ Completion records and interrupts
 Every accepted descriptor gets exactly one record, in push order. A record
 holds the tag, the cause, the saturation count, the active and busy cycle
 counts and the first and last beat times. For the failing and the cancelled
-layers the counts cover what ran before the drain, so they depend on timing. ``IRQ_STATUS.DONE`` is set when any record is written. The
-interrupt outputs are level signals that stay high while the status bit and
-its enable are set.
+layers the counts cover what ran before the drain, so they depend on timing.
+``IRQ_STATUS.DONE`` is set when any record is written. The interrupt outputs
+are level signals that stay high while the status bit and its enable are set.
 
 Performance
 -----------

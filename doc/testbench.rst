@@ -93,10 +93,11 @@ has been written once with its value, no check has failed and the watchdog has
 not fired.
 
 Directives act in file order where order matters: ``desc``, ``push_expect``,
-``abort_at``, ``abort_in_burst``, ``reset_at`` and ``wait_idle`` form the sequence that the
-testbench runs, and ``abort_at`` and ``reset_at`` count from the completion of
-the last push before them. All other directives may stand anywhere, except
-that ``record`` and ``record_abort`` lines are matched in their file order.
+``abort_at``, ``abort_in_burst``, ``reset_at`` and ``wait_idle`` form the
+sequence that the testbench runs, and ``abort_at`` and ``reset_at`` count from
+the completion of the last push before them. All other directives may stand
+anywhere, except that ``record`` and ``record_abort`` lines are matched in
+their file order.
 
 Checks
 ------
@@ -119,9 +120,9 @@ the error response for SLVERR and DECERR, and zero otherwise. ``irq_done`` and
 fall only after a write to ``IRQ_STATUS`` or ``IRQ_ENABLE``.
 
 When the failing record is read and every later accepted layer is to be
-cancelled, no AXI transaction may be outstanding and ``STATUS.DRAINING`` must be
-clear. After an ``abort_at`` or ``abort_in_burst`` write to ``CTRL``, no AR or
-AW valid may rise more than eight cycles later. The ``out_ok`` bytes of the
+cancelled, no AXI transaction may be outstanding and ``STATUS.DRAINING`` must
+be clear. After an ``abort_at`` or ``abort_in_burst`` write to ``CTRL``, no AR
+or AW valid may rise more than eight cycles later. The ``out_ok`` bytes of the
 layers before each ``wait_idle`` are compared when the block goes idle, before
 later layers can overwrite them, and again at the end. A failed layer may write
 only inside its own output rows.
@@ -137,8 +138,9 @@ attributes, aligned addresses, the burst length and outstanding limits, no
 4 KiB crossing, WLAST and RLAST on the last beat, W only after its AW, and
 VALID with its payload held until READY. While ``rst_n`` has been low for more
 than one edge, ``pready``, ``m_axi_rready``, ``m_axi_bready`` and every VALID
-output must be low. The first edge of a reset is not checked, because the
-reset is synchronous.
+output must be low. The monitor does not check the first cycle of a reset,
+although the specification requires these outputs to be low in that cycle as
+well.
 
 An APB access other than a push must complete without wait states, and a push
 within 64 wait states. The driver sets ``paddr`` bits 1:0 and ``pprot`` at
@@ -341,6 +343,10 @@ Plusargs
    * - ``+trace``
      - Print every AXI address handshake, W beat, last R beat and B
        response.
+   * - ``+perf_trace``
+     - In a case with ``util_min`` or ``gap_max``, print every 256 cycles
+       the busy array cycles, the idle cycles waiting for lines and for
+       output space, the R beats and the cycles with no read outstanding.
    * - ``+rd_min=N``, ``+rd_max=N``, ``+wr_min=N``, ``+wr_max=N``,
        ``+stall=N``, ``+timeout=N``
      - Override the memory model and the watchdog.
@@ -398,4 +404,17 @@ the command that reruns it.
      - Add N random seeds from 1000.
    * - ``--layers N``
      - Layers drawn per random seed, 24 by default.
+   * - ``--timeout S``
+     - Wall-clock limit per case in seconds, 3,600 by default.
+   * - ``--define NAME=VALUE``
+     - Verilog define for the build, which then goes to its own folder under
+       ``build/``. ``make reduced-test`` builds the reduced configuration this
+       way.
+   * - ``--design FILE``
+     - File list or source to build instead of ``rtl/gw.f`` and
+       ``rtl/chk/chk.f``.
+   * - ``--cases DIR``
+     - Case folder to use instead of ``dv/tests/cases``.
+   * - ``--list``
+     - Print the selected case names and stop.
 

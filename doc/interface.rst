@@ -665,6 +665,22 @@ clears ``ERR_STATUS`` to resume pushing. The content of the failing and
 cancelled layers' output tensors is undefined, but no byte outside them is
 changed.
 
+Requests that meet in the error logic have these outcomes.
+
+* A layer that completes while a ``CTRL.ABORT`` write is taking effect can
+  get either OK or ABORT. With OK, the abort is charged to the next layer not
+  yet completed, and when no accepted layer is left it acts as an abort with
+  no layer in flight.
+* An abort written while the engine drains after an error is charged to the
+  oldest layer not yet completed when that layer is older than the failing
+  layer, which it then replaces. Otherwise it has no effect.
+* A layer that meets several errors is charged with the one detected first.
+  With errors of different kinds in one layer, the cause therefore depends on
+  timing, and any of them is correct.
+* When several bursts of the failing layer get SLVERR or DECERR,
+  ``ERR_ADDR`` holds the address of the one reported first, which depends on
+  timing.
+
 Completion records and interrupts
 ---------------------------------
 

@@ -183,9 +183,10 @@ term 2 is bits 15:8. Each term has this layout:
      - exponent e
      - 0 to 4
 
-The weight is w = s1·m1·2^e1 + s2·m2·2^e2 with s = -1 when the sign bit is
-set, so w lies in -224 to 224. A term with m = 0 is zero whatever its sign. Any other magnitude
-or exponent value, or a set reserved bit, makes the code illegal.
+The weight is w = s1·m1·2^e1 + s2·m2·2^e2 with s = -1 when the sign bit is set,
+so w lies in -224 to 224. A term with m = 0 is zero whatever its sign. Any
+other magnitude or exponent value, or a set reserved bit, makes the code
+illegal.
 
 Weight blob
 ~~~~~~~~~~~
@@ -220,15 +221,14 @@ address.
      - (lane * 9 + tap)
 
 Block (g, k) starts at ``WGT_BASE + (g * chunks + k) * block_bytes`` and code
-index i lies at byte offset 2i in the block. The blob is
-groups · chunks · block_bytes long, with Co / 16 groups, or ceil(C / 16) for
-depthwise. Lane l is output channel
-16g + l. In a 3×3 block, slot s is input channel 4k + s and tap t is kernel
-position (ky, kx) = (t / 3, t mod 3). In a 1×1 block, slot s and tap t form
-input channel 36k + 9s + t. In a depthwise block, lane l is channel 16g + l and
-tap t is (ky, kx) as for 3×3. Positions for input channels at or beyond C, and
-depthwise lanes at or beyond C, must hold zero codes, which are legal. Every
-code in every block is checked.
+index i lies at byte offset 2i in the block. The blob is groups · chunks ·
+block_bytes long, with Co / 16 groups, or ceil(C / 16) for depthwise. Lane l is
+output channel 16g + l. In a 3×3 block, slot s is input channel 4k + s and tap
+t is kernel position (ky, kx) = (t / 3, t mod 3). In a 1×1 block, slot s and
+tap t form input channel 36k + 9s + t. In a depthwise block, lane l is channel
+16g + l and tap t is (ky, kx) as for 3×3. Positions for input channels at or
+beyond C, and depthwise lanes at or beyond C, must hold zero codes, which are
+legal. Every code in every block is checked.
 
 Parameter record
 ~~~~~~~~~~~~~~~~
@@ -301,10 +301,9 @@ p = acc · S is exact in 56 bits. With r the right shift,
     v = round_half_away(p / 2^r) + zy
     y = min(max(v, lo), hi)
 
-where round_half_away(p / 2^r) is p for r = 0 and otherwise
-``sign(p) · floor((abs(p) + 2^(r-1)) / 2^r)``. An output is saturated when v lies
-outside [-128, 127]. Clamping to lo and hi alone does not make an output
-saturated.
+where round_half_away(p / 2^r) is p for r = 0 and otherwise ``sign(p) ·
+floor((abs(p) + 2^(r-1)) / 2^r)``. An output is saturated when v lies outside
+[-128, 127]. Clamping to lo and hi alone does not make an output saturated.
 
 The layer's saturation count is the number of saturated outputs among the
 outputs that reach the written tensor: every (c, oy, ox) with c < Co, and with

@@ -318,8 +318,11 @@ return zero and writes to them are ignored, without an error. Writes honour
 word. Only a push can answer with ``pslverr``. Every access completes without
 wait states, so ``pready`` is high in the first access-phase cycle, except a
 write to ``PUSH``, which can take up to 64 wait states while the descriptor is
-checked. When the hardware sets a status bit in the cycle in which software
-clears it, the bit stays set.
+checked. A read returns the value that the register held in the setup cycle
+of the access (``psel`` high, ``penable`` low). A write other than a push
+takes effect at the end of the cycle in which ``pready`` is high, and an
+accepted push enters the queue one cycle earlier. When the hardware sets a
+status bit in the cycle in which software clears it, the bit stays set.
 
 .. list-table::
    :header-rows: 1

@@ -244,25 +244,26 @@ weight blobs and parameter tables with the testbench's own generator, because
 ``randomize()`` is slow in Verilator and mishandles constraints on array
 sizes. The fields cover:
 
-* kernel, stride, pooling, padding per side (none, some or all), zero point,
-* width and height from 1 to 512, drawn small in most layers but from 64 to
-  512 in wide ones, input channels from 1 to 1,024 and 1 to 64 output-channel
-  groups, partial depthwise groups,
-* dense, pitched and row-interleaved layouts of input and output, pitches
+* Kernel, stride, pooling, padding per side (none, some or all) and zero
+  point.
+* Width and height from 1 to 512, drawn small in most layers and from 64 to
+  512 in wide ones, input channels from 1 to 1,024, 1 to 64 output-channel
+  groups, and partial depthwise groups.
+* Dense, pitched and row-interleaved layouts of input and output, pitches
   that are not a multiple of 16, and bases at any byte, at 16 bytes, at a page
-  and just below a page,
-* weights that are random, of maximum magnitude (±224), of cancelling terms or
-  small, with zero codes past the last input channel,
-* records with a scale placed to the expected accumulator spread, exact ties
+  and just below a page.
+* Weights that are random, of maximum magnitude (±224), of cancelling terms or
+  small, with zero codes past the last input channel.
+* Records with a scale placed to the expected accumulator spread, exact ties
   (one term 2^a and a shift of a + 1 or more), saturating scales, shift 0,
   shift 31 with a 2^23 term, full, ReLU, ReLU6 and tight clamps, and disabled
   terms that carry an exponent.
 
 Shapes are drawn within profiles so that no layer runs more than about
-24,000 beats and 16-byte words: small maps, wide maps of few channels,
-deep layers of small maps, many output groups, tall maps, and dense outputs
-of 505 to 511 columns at a page boundary, whose first two rows form one
-64-beat write burst. A chained layer takes its shape from its producer. Tags
+24,000 beats and 16-byte words. The profiles are small maps, wide maps of few
+channels, deep layers of small maps, many output groups, tall maps, and dense
+outputs of 505 to 511 columns at a page boundary, whose first two rows form
+one 64-beat write burst. A chained layer takes its shape from its producer. Tags
 count the layers of a run, so each is unique.
 
 ``gw_tb_rand_seq`` draws segments with ``gw_tb_rand_segment``. Each segment

@@ -673,9 +673,10 @@ Requests that meet in the error logic have these outcomes.
   get either OK or ABORT. With OK, the abort is charged to the next layer not
   yet completed, and when no accepted layer is left it acts as an abort with
   no layer in flight.
-* An abort written while the engine drains after an error is charged to the
-  oldest layer not yet completed when that layer is older than the failing
-  layer, which it then replaces. Otherwise it has no effect.
+* An abort written while the engine drains after an error or an earlier abort
+  is charged to the oldest layer not yet completed when that layer is older
+  than the failing layer, which it then replaces. Otherwise it has no
+  effect.
 * A layer that meets several errors is charged with the one detected first.
   With errors of different kinds in one layer, the cause therefore depends on
   timing, and any of them is correct.

@@ -199,7 +199,7 @@ the known issues of the README.
      - The same layer at its start. The ramp slots of 1, 2, 4 and 8 rows give
        64 channel requests of 4 to 28 beats, and with 8 bursts outstanding the
        array waits for space behind them, about 240 cycles with latency drawn
-       from 50 to 300, and an estimated 730 with every latency at 300.
+       from 50 to 300, and longer with every write latency at 300.
      - medium
      - Not changed. The ramp is kept because it lets the first rows of a
        layer fit beside the slots of the layer before it. The measured cost
@@ -207,6 +207,7 @@ the known issues of the README.
      - ``perf_dw_56x56`` (``make perf``), idle cycles by cause. No case fixes
        the write-response latency at 300 cycles, and
        ``perf_dw_56x56_rd300`` fixes only the read latency.
+       ``perf_dw_56x56`` fails on utilization, listed in the known issues.
    * - 19
      - The same layer at its end. Splitting the last slot into smaller pieces
        in channel mode gives 32 bursts of 11 to 18 beats, and every 8 of them
@@ -216,6 +217,7 @@ the known issues of the README.
        finished.
      - ``perf_dw_56x56`` and ``perf_dw_56x56_interleaved`` (``make perf``),
        tail after the last beat 1,120 cycles (2,012 before the change) and 371.
+       Both fail on utilization, listed in the known issues.
    * - 20
      - A last slot of exactly the taper size formed a second piece of zero
        rows, a request that gw_dma cannot issue, and the layer hung.

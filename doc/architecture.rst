@@ -349,21 +349,24 @@ Array and accumulators
 ~~~~~~~~~~~~~~~~~~~~~~
 
 gw_mult_bank registers d = x - zx and its odd multiples for all 144
-generators one cycle after the beat. gw_pe_array has three register stages.
-The first selects, shifts and signs each of a lane's 36 terms and reduces them
-in the first carry-save levels, the second finishes the carry-save tree, and
-the third is the final add. Each term enters the tree offset to an unsigned
-row, and its negation enters as a one's complement with the carry-in as a
-separate bit. The lane removes the offsets at the end, and the tree works
-modulo 2^32, which is exact because the accumulator never leaves 32 bits.
+generators one cycle after the beat. gw_pe_array has three register stages
+per lane. Each of the 36 codes gives two parts (one per weight term), picked
+from the multiples, shifted and signed. A negative part enters the tree as a
+one's complement with its carry-in as a separate row, and every part is
+offset to an unsigned row, so the tree takes 145 rows (72 parts, 72 carry-in
+bits and one row that removes the offsets). The first stage compresses them
+to seven rows, the second to two, and the third is the final add. The tree is
+23 bits wide and works modulo 2^23, which is exact for 72 parts of at most
+16 bits, and the lane sum is sign-extended to 32 bits.
 
 gw_acc_buf has four stages. Stage a issues the read of a pixel pair on the
 even pixel of a later pass, stage b takes the read data or, when the pair has
 been written since, the pending write, stage c adds, and stage d registers
 the result. The RAM has one port, so a pair is read once and written once per
 pass, the pending-write register holds the last pair until a cycle without a
-read, and stage c takes its prior value from the result of the cycle before
-or from the pair being built when the same pixel meets itself. The unpaired
+read. Stage c takes its prior value from the previous beat's result when two
+beats in a row hit the same pixel, and from the even half of the pair being
+built when that half has not reached the RAM yet. The unpaired
 even pixel at the end of an odd pass stays in a tail register instead of the
 RAM. Last-pass results go to gw_post and are not stored.
 

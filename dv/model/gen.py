@@ -300,6 +300,8 @@ class Layer:
     refused: int = 0
     tensor: np.ndarray = None
     notes: list = field(default_factory=list)
+    # saturation count with every earlier layer's whole output in memory
+    full_saturated: int = 0
 
 
 def span_lines(directive, address, data, prefix=""):
@@ -544,6 +546,7 @@ class Generator:
                 memory.write(desc.param_base, bytes(table))
 
         result = model.run_layer(desc, self.scratch)
+        layer.full_saturated = result.saturated
         model.write_tensor(
             self.scratch, desc.out_base, desc.out_ch_pitch, desc.out_row_pitch, result.output
         )
@@ -751,15 +754,23 @@ class Generator:
 
         for group_lines in expected:
             lines.extend(group_lines[1])
+        full_counts = {id(layer.desc): layer.full_saturated for layer in self.layers}
         for completion in completions[skip:]:
             record = completion.record
             if len(record.causes) > 1:
                 raise ValueError(f"tag {record.tag:x} has several causes {record.causes}")
-            if not record.exact:
+            count = record.saturated
+            if not record.exact and record.cause == model.CAUSE_CANCELLED:
+                # a cancelled reader of a failed layer's output saw undefined bytes, and counts at
+                # most its run on the whole output
+                count = full_counts[id(completion.desc)]
+            elif not record.exact:
                 raise ValueError(
                     f"tag {record.tag:x} fails but would saturate, so its count is unknown"
                 )
-            lines.append(f"record {record.tag:x} {record.cause} {record.saturated}")
+            lines.append(f"record {record.tag:x} {record.cause} {count}")
+        for count in case.get("error_bursts", []):
+            lines.append(f"error_bursts {count}")
 
         for index, layer in enumerate(self.layers):
             if "util_min" in layer.spec:

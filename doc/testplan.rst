@@ -96,6 +96,22 @@ table names only the cases that aim at a feature.
    * - SLVERR and DECERR on reads and writes, ``ERR_ADDR``
      - ``err_slverr_read``, ``err_slverr_weights``, ``err_slverr_last_write``,
        ``err_decerr_read_next``, ``err_decerr_last_write``, ``dir_flat``
+   * - ``ERR_ADDR`` equal to the address of the only burst that got an error
+       response: a read SLVERR on input bytes that end one row and start the
+       next at an unaligned base, a read DECERR inside a weight blob at an
+       unaligned base, a write SLVERR on output bytes across a row end at an
+       unaligned base, and a write DECERR inside a row of a pitched depthwise
+       output. Each case also requires exactly one error burst.
+     - ``err_addr_read_slverr``, ``err_addr_read_decerr``,
+       ``err_addr_write_slverr``, ``err_addr_write_decerr``
+   * - ``ERR_STATUS`` after a drain holds the bit of the failing cause and no
+       other bit, except a bit of an event whose report is not fixed (an abort
+       written in the same segment, another burst with an error response, or
+       an illegal code or malformed record held by a layer of the segment).
+       ``ERR_LAYER`` holds the tag and cause, and ``ERR_ADDR`` is one of the
+       segment's error bursts, or that burst when it is the only one.
+     - every case and random segment with an error or abort, ``dir_flat``,
+       ``dir_abort_write``
    * - Error charged to the oldest failing layer, later layers cancelled
      - ``err_oldest_wins``, ``err_weight_code_next``, ``dir_flat``,
        ``oldest_abort_over_younger_error`` (an abort of the oldest layer after
@@ -122,6 +138,19 @@ table names only the cases that aim at a feature.
    * - A failing producer whose output a queued layer reads, the error of an
        older producer arriving after its consumer's
      - random runs (chain error segments)
+   * - Cancelled consumers that have read the output of a failed or aborted
+       producer. The producer fails on a read SLVERR of its last weight
+       block, on an illegal code in its last weight block, on a write SLVERR
+       of its last output row, or by an abort inside its write bursts. One or
+       two consumers follow it, 3×3 and 1×1, directly or through each other.
+       Each case checks one record per layer in push order, the interrupt and
+       error registers, that no byte outside the failed and cancelled
+       outputs changes, and a layer pushed after the clear against the
+       model, in three cases written over a cancelled consumer's output.
+     - ``cancel_read_slverr_3x3``, ``cancel_read_slverr_two``,
+       ``cancel_weight_code_1x1``, ``cancel_weight_code_two``,
+       ``cancel_write_slverr_compute``, ``cancel_abort_write``,
+       ``cancel_abort_write_two``
    * - Layers pushed after an abort in mid-layer or inside a write burst,
        reading and writing the tensors of the aborted layers
      - random runs (resume segments)
@@ -217,7 +246,10 @@ ran, so it is checked against two bounds:
 
 The random runs give this bound in the count field of the failed layer's
 ``record`` line and the full-run count in ``record_abort``. The directed error
-cases use records that saturate no output, so their bound is zero.
+cases use records that saturate no output, so their bound is zero. The
+generator gives a cancelled layer that reads a failed layer's output the
+count of its run on that layer's whole output, which is zero in these cases
+as well.
 
 Performance targets
 -------------------

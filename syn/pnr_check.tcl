@@ -59,10 +59,39 @@ puts "CHECK macros $macros"
 set die [[ord::get_db_block] getDieArea]
 puts "CHECK die_um [expr {[$die dx] / 1000.0}] [expr {[$die dy] / 1000.0}]"
 
-# ports
+# ports, with the worst hold and setup slack through each one
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
 foreach bterm [[ord::get_db_block] getBTerms] {
   set type [[$bterm getNet] getSigType]
-  if { $type != "POWER" && $type != "GROUND" } {
-    puts "CHECK port [$bterm getIoType] [$bterm getName]"
+  if { $type == "POWER" || $type == "GROUND" } {
+    continue
+  }
+  set name [$bterm getName]
+  set direction [$bterm getIoType]
+  puts "CHECK port $direction $name"
+  set port [get_ports $name]
+  if { [llength $port] != 1 || $name in $clock_ports } {
+    continue
+  }
+  foreach corner {WC BC} {
+    set slacks {}
+    foreach bound {min max} {
+      if { $direction == "INPUT" } {
+        set ends [find_timing_paths -from $port -path_delay $bound -corner $corner]
+      } else {
+        set ends [find_timing_paths -to $port -path_delay $bound -corner $corner]
+      }
+      if { [llength $ends] == 0 } {
+        lappend slacks none
+      } else {
+        lappend slacks [get_property [lindex $ends 0] slack]
+      }
+    }
+    puts "CHECK port_slack $corner $name [lindex $slacks 0] [lindex $slacks 1]"
   }
 }

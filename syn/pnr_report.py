@@ -52,7 +52,9 @@ def route_violations(log_text):
 
 
 def drc_report_count(text):
-    return len(re.findall(r"^\s*violation type:", text, re.MULTILINE))
+    """Violations listed, or None if the report has text but no violation in the router's format."""
+    count = len(re.findall(r"^\s*violation type:", text, re.MULTILINE))
+    return None if count == 0 and text.strip() else count
 
 
 def synth_cells(text, top):
@@ -67,16 +69,23 @@ def synth_cells(text, top):
 
 
 def step_usage(log_dir):
-    """Seconds and peak kilobytes of every flow step, from the logs' time lines."""
+    """Seconds and peak kilobytes of every flow step, and the time lines that did not parse."""
     usage = {}
-    pattern = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.",
-                         re.MULTILINE)
+    unparsed = []
+    pattern = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.")
     for path in sorted(Path(log_dir).glob("*.log")):
-        for hours, minutes, seconds, peak in pattern.findall(path.read_text(errors="replace")):
+        for line in path.read_text(errors="replace").splitlines():
+            if not line.startswith("Elapsed time:"):
+                continue
+            found = pattern.match(line)
+            if not found:
+                unparsed.append(f"{path.name}: {line}")
+                continue
+            hours, minutes, seconds, peak = found.groups()
             elapsed = int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
             total, most = usage.get(path.stem, (0.0, 0))
             usage[path.stem] = (total + elapsed, max(most, int(peak)))
-    return usage
+    return usage, unparsed
 
 
 def clock_period(sdc_text, port):
@@ -93,33 +102,78 @@ def port_names(text):
 
 
 def port_delays(sdc_text):
-    """Map (command, bound) to the port patterns it names."""
+    """Map (command, bound) to (port patterns, delay) pairs, and list the lines that did not parse."""
     delays = {}
+    unparsed = []
     for line in sdc_text.splitlines():
-        match = re.match(r"^(set_input_delay|set_output_delay)\s(.*)$", line)
+        match = re.match(r"^(set_input_delay|set_output_delay)\s+(-?[\d.]+)\s(.*)$", line)
         if not match:
+            if re.match(r"^set_(input|output)_delay\b", line):
+                unparsed.append(line)
             continue
-        command, rest = match.groups()
+        command, value, rest = match.groups()
         bounds = [b for b in ("min", "max") if f"-{b}" in rest.split()] or ["min", "max"]
         names = []
         for braced, bare in re.findall(r"get_ports\s+(?:\{([^}]*)\}|([^\s\]]+))\]", rest):
             names += (braced or bare).split()
+        if not names:
+            unparsed.append(line)
         for bound in bounds:
-            delays.setdefault((command, bound), []).extend(names)
-    return delays
+            delays.setdefault((command, bound), []).append((names, float(value)))
+    return delays, unparsed
 
 
-def matcher(patterns):
-    """Brackets in a port pattern are bus indices, only * and ? are wildcards."""
-    literals = set()
+def port_slacks(text):
+    """Map (port, corner) to the worst hold and setup slack through the port, None where no path."""
+    slacks = {}
+    unparsed = []
+    for line in re.findall(r"^CHECK port_slack (.*)$", text, re.MULTILINE):
+        fields = line.split()
+        try:
+            corner, name, hold, setup = fields
+            slacks[(name, corner)] = tuple(None if s == "none" else float(s) for s in (hold, setup))
+        except ValueError:
+            unparsed.append(line)
+    return slacks, unparsed
+
+
+def delay_lookup(entries):
+    """Delays that apply to a port name. Brackets in a pattern are bus indices, only * and ? are wildcards."""
+    literals = {}
     wildcards = []
-    for pattern in patterns:
-        literal = pattern.replace("\\", "")
-        if "*" in literal or "?" in literal:
-            wildcards.append(re.compile(re.escape(literal).replace(r"\*", ".*").replace(r"\?", ".")))
-        else:
-            literals.add(literal)
-    return lambda name: name in literals or any(w.fullmatch(name) for w in wildcards)
+    for patterns, value in entries:
+        for pattern in patterns:
+            literal = pattern.replace("\\", "")
+            if "*" in literal or "?" in literal:
+                wildcard = re.escape(literal).replace(r"\*", ".*").replace(r"\?", ".")
+                wildcards.append((re.compile(wildcard), value))
+            else:
+                literals.setdefault(literal, set()).add(value)
+
+    def values(name):
+        found = set(literals.get(name, ()))
+        found.update(value for wildcard, value in wildcards if wildcard.fullmatch(name))
+        return tuple(sorted(found))
+
+    return values
+
+
+def bus_groups(rows):
+    """Merge the bits of a bus that share direction and delays, keeping the worst slack of each check."""
+    groups = {}
+    for name, direction, delays, slacks in rows:
+        found = re.fullmatch(r"(.*)\[(\d+)\]", name)
+        base, index = (found.group(1), int(found.group(2))) if found else (name, None)
+        key = (base, direction, delays)
+        indices, worst = groups.setdefault(key, ([], [None] * len(slacks)))
+        if index is not None:
+            indices.append(index)
+        for position, slack in enumerate(slacks):
+            if slack is not None and (worst[position] is None or slack < worst[position]):
+                worst[position] = slack
+    for (base, direction, delays), (indices, worst) in groups.items():
+        label = f"{base}[{max(indices)}:{min(indices)}]" if indices else base
+        yield label, direction, delays, worst
 
 
 def main():
@@ -133,6 +187,7 @@ def main():
     flow = read_vars(args.vars)
     failures = []
     figures = {}
+    port_table = []
 
     for name in ("RESULTS_DIR", "REPORTS_DIR", "LOG_DIR", "WC_LIB_FILES", "BC_LIB_FILES"):
         if not flow.get(name):
@@ -166,7 +221,9 @@ def main():
     if cells is None:
         failures.append(f"synth_stat.txt gives no cell count for {args.unit}")
     figures["cells after synthesis"] = cells
-    usage = step_usage(logs)
+    usage, unparsed_times = step_usage(logs)
+    for line in unparsed_times:
+        failures.append(f"time line unparsed in {line}")
     for step in ("1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route", "6_report"):
         if step not in usage:
             failures.append(f"{step}.log has no elapsed time and peak memory")
@@ -188,11 +245,16 @@ def main():
             failures.append(f"detailed route ended with {violations} violations")
     drc_count = drc_report_count((reports / "5_route_drc.rpt").read_text(errors="replace"))
     figures["router DRC violations (report)"] = drc_count
-    if drc_count:
+    if drc_count is None:
+        failures.append("5_route_drc.rpt has text but no violation in the router's format")
+    elif drc_count:
         failures.append(f"5_route_drc.rpt lists {drc_count} violations")
 
     # own timing and routing check on the final database
     check_sdc = results.parent / f"{results.name}_check.sdc"
+    log = results.parent / f"{results.name}_check.log"
+    for stale in (check_sdc, log):
+        stale.unlink(missing_ok=True)
     env = dict(os.environ)
     env.update(
         RESULTS_DIR=str(results),
@@ -206,7 +268,6 @@ def main():
         capture_output=True,
         text=True,
     )
-    log = results.parent / f"{results.name}_check.log"
     log.write_text(run.stdout + run.stderr)
     if run.returncode != 0:
         failures.append(f"openroad check exited with {run.returncode}, see {log}")
@@ -250,13 +311,19 @@ def main():
             failures.append(f"no clock on port {args.clock_port}")
         elif abs(period - args.period) > 0.01:
             failures.append(f"clock period {period} ps, not {args.period} ps")
-        delays = port_delays(check_sdc.read_text())
+        delays, unparsed_delays = port_delays(check_sdc.read_text())
+        for line in unparsed_delays:
+            failures.append(f"port delay unparsed: {line}")
+        slacks, unparsed_slacks = port_slacks(run.stdout)
+        for line in unparsed_slacks:
+            failures.append(f"port slack unparsed: {line}")
         ports = port_names(run.stdout)
         if not ports:
             failures.append("openroad check listed no ports")
         unbounded = []
-        bounded = {
-            (command, bound): matcher(delays.get((command, bound), []))
+        rows = []
+        lookup = {
+            (command, bound): delay_lookup(delays.get((command, bound), []))
             for command in ("set_input_delay", "set_output_delay")
             for bound in ("min", "max")
         }
@@ -264,20 +331,41 @@ def main():
             if name == args.clock_port:
                 continue
             command = "set_input_delay" if direction == "INPUT" else "set_output_delay"
-            for bound in ("min", "max"):
-                if not bounded[(command, bound)](name):
+            values = tuple(lookup[(command, bound)](name) for bound in ("min", "max"))
+            for bound, found in zip(("min", "max"), values):
+                if not found:
                     unbounded.append(f"{name} {bound}")
+            checks_of_port = []
+            for corner in ("WC", "BC"):
+                if (name, corner) not in slacks:
+                    failures.append(f"openroad check printed no {corner} slack for port {name}")
+                checks_of_port += list(slacks.get((name, corner), (None, None)))
+            rows.append((name, direction.lower(), values, checks_of_port))
         figures["ports with min and max delay"] = (
-            f"{len(ports) - 1 - len({u.split()[0] for u in unbounded})} of {len(ports) - 1}"
+            f"{len(rows) - len({u.split()[0] for u in unbounded})} of {len(rows)}"
         )
         if unbounded:
             failures.append(f"ports without a separate delay: {', '.join(unbounded[:8])}")
+        port_table = list(bus_groups(rows))
+        for label, direction, values, worst in port_table:
+            for check, slack in zip(("WC hold", "WC setup", "BC hold", "BC setup"), worst):
+                if slack is not None and slack < 0:
+                    failures.append(f"port {label} {check} slack {slack:.1f} ps")
     else:
         failures.append("openroad check wrote no SDC")
 
     print(f"unit: {args.unit}")
     for name, value in figures.items():
         print(f"{name}: {value:.1f}" if isinstance(value, float) else f"{name}: {value}")
+    if port_table:
+        print("port delays and worst slack through each port (ps, '-' where no path is timed):")
+        header = ("port", "dir", "min delay", "max delay", "WC hold", "WC setup", "BC hold", "BC setup")
+        width = max(len(header[0]), *(len(row[0]) for row in port_table))
+        print(f"  {header[0]:<{width}} {header[1]:<6}" + "".join(f" {h:>9}" for h in header[2:]))
+        for label, direction, values, worst in port_table:
+            shown = ["/".join(f"{v:.1f}" for v in found) or "none" for found in values]
+            shown += ["-" if slack is None else f"{slack:.1f}" for slack in worst]
+            print(f"  {label:<{width}} {direction:<6}" + "".join(f" {s:>9}" for s in shown))
     for failure in failures:
         print(f"FAIL {failure}")
     print("PNR PASSED" if not failures else "PNR FAILED")

@@ -467,3 +467,21 @@ response latency. Row-interleaved output writes 896-byte rows of 16 channels
 (56 beats). The start costs the first read latency and the first runs of the
 16 channels. The end costs the drain of the last slot and the last response
 latency in channel mode, or one row and one latency in row mode.
+
+Narrow 1×1 layers
+~~~~~~~~~~~~~~~~~
+
+Every line takes at least one store word, so a narrow map with many channels
+fills half the store with few rows. A 1×1 layer of one output group is
+planned in channel blocks (multiples of 36 channels) when a band holding all
+its channels would stop short of the map height on store space while the
+accumulators could take another row. Each line is still read once, because a
+layer of one group reads each tile once in either plan, and every band saved
+also saves one read request per channel and one pass over the weights. Such a
+layer is bound by its reads, so its first tile is read in full runs, like
+every later tile.
+
+A 1×1 layer of width 1 with 400 channels of 16 rows is then planned as one
+band of four tiles (108, 108, 108 and 76 channels) and issues one 16-byte read
+request per channel. A plan of all channels would give four bands of at most
+5 rows and six requests per channel, and would read the weights once per band.

@@ -102,6 +102,7 @@ module gw_seq_plan
   // search state
   logic [BIT_W-1:0] bitpos;
   logic block_mode;
+  logic whole_runs;
   logic is_1x1;
   logic is_dw;
   logic [CH_W-1:0] block_most;
@@ -129,6 +130,7 @@ module gw_seq_plan
   logic alone;
   logic [MAP_W-1:0] conv_rows_needed;
   logic [MAP_W-1:0] band_fit;
+  logic tall_blocks;
 
   assign desc_ready = take || (state == P_IDLE && pop_enable && !alloc[next_layer[PLAN_W-1:0]]);
   assign handshake = desc_valid && desc_ready;
@@ -179,12 +181,14 @@ module gw_seq_plan
       idx <= '0;
       bitpos <= '0;
       block_mode <= 1'b0;
+      whole_runs <= 1'b0;
     end else begin
       case (state)
         P_IDLE: begin
           if (handshake && !take) begin
             idx <= desc.layer[PLAN_W-1:0];
             block_mode <= 1'b0;
+            whole_runs <= 1'b0;
             state <= P_BASIC;
           end
         end
@@ -240,8 +244,9 @@ module gw_seq_plan
         end
 
         P_ROW_FIT: begin
-          if (fit < (d.pool ? MAP_W'(2) : MAP_W'(1))) begin
+          if (fit < (d.pool ? MAP_W'(2) : MAP_W'(1)) || tall_blocks) begin
             block_mode <= 1'b1;
+            whole_runs <= tall_blocks;
             mul_a <= WIDE_W'(chunk_chans(d.kernel));
             mul_b <= CH_W'(pl.line_words);
             mul_acc <= '0;
@@ -481,6 +486,14 @@ module gw_seq_plan
       && d.in_channels > CH_W'(LANES)) ? CH_W'(LANES) : d.in_channels;
   assign rows_out = d.pool ? (pl.band_rows >> 1) : pl.band_rows;
 
+  // A 1x1 layer of one output group whose band is cut short by the store words of all its
+  // channels takes channel blocks instead. Every line is still fetched once, and the taller
+  // band saves a request per channel and a pass over the weights for every band dropped.
+  // Such a layer is bound by its reads, so its first tile is read in full runs as well.
+  assign tall_blocks = is_1x1 && !block_mode && pl.groups == GROUP_W'(1)
+      && d.in_channels > CH_W'(CHUNK_1X1) && band_fit < pl.calc_height
+      && fit_pixels + WIDE_W'(pl.calc_width) <= WIDE_W'(ACC_PIXELS);
+
   // tile rows of a band, clipped to the map
   assign band_fit = d.pool ? {fit[MAP_W-1:1], 1'b0} : fit;
 
@@ -615,16 +628,19 @@ module gw_seq_plan
 
       P_RUN_CHECK: begin
         logic [MAP_W-1:0] run;
+        logic [RUN_W-1:0] full_run;
         run = fit;
         if (try_words < WIDE_W'(RUN_BYTES_MIN)) begin
           run = try_value;
           fit <= try_value;
           fit_words <= try_words;
         end
+        full_run = (run >= MAP_W'((1 << RUN_W) - 1)) ? RUN_W'((1 << RUN_W) - 1) :
+            RUN_W'(run + 1'b1);
         if (bitpos == '0) begin
-          pl.run_rows <= (run >= MAP_W'((1 << RUN_W) - 1)) ? RUN_W'((1 << RUN_W) - 1) :
-              RUN_W'(run + 1'b1);
-          pl.first_run <= is_1x1 ? RUN_W'(1) : RUN_W'(3) - RUN_W'(d.pad_top);
+          pl.run_rows <= full_run;
+          pl.first_run <= whole_runs ? full_run :
+              is_1x1 ? RUN_W'(1) : RUN_W'(3) - RUN_W'(d.pad_top);
           pl.first_run_words <= (is_1x1 ? '0 : ACT_AW'(pl.line_words) << !d.pad_top)
               + ACT_AW'(pl.line_words);
         end
@@ -637,6 +653,9 @@ module gw_seq_plan
       // output rows per slot, at most half a bank
       P_RUN: begin
         pl.run_pitch <= mul_acc;
+        if (whole_runs) begin
+          pl.first_run_pitch <= mul_acc;
+        end
         fit <= '0;
         fit_words <= '0;
       end
@@ -644,6 +663,9 @@ module gw_seq_plan
       // output rows per slot: the rows that reach SLOT_BYTES_MIN, at most half a bank
       P_RUN_WORDS: begin
         pl.run_words <= ACT_AW'(mul_acc);
+        if (whole_runs) begin
+          pl.first_run_words <= ACT_AW'(mul_acc);
+        end
         fit <= '0;
         fit_words <= '0;
       end

@@ -292,6 +292,16 @@ module tb_seq;
       fail("plan: slot size");
     if (p.run_rows == 0) fail("plan: run rows");
 
+    // a 1x1 layer of one group whose channels cut the band short takes channel blocks
+    if (d.kernel == KERNEL_1X1 && !d.pool && d.out_channels == 16 && d.in_channels > 36) begin
+      int all_rows;
+      all_rows = min2(TILE_WORDS_MAX / (d.in_channels * p.line_words), p.calc_height);
+      if (all_rows < p.calc_height && (all_rows + 1) * p.calc_width <= ACC_PIXELS) begin
+        if (p.block_chans == d.in_channels) fail("plan: narrow 1x1 band without channel blocks");
+        if (p.band_rows < all_rows) fail("plan: channel blocks give a shorter band");
+      end
+    end
+
     // slot rows: capped at half a bank, the band and 1,024 bytes per channel, then evened
     begin
       int out_rows;
@@ -1371,6 +1381,12 @@ module tb_seq;
           end
         end
         sweep = 1;
+      end
+      // narrow 1x1 layers whose bands of all channels would be short
+      32: begin
+        descs.push_back(make_desc(0, KERNEL_1X1, 1, 16, 400, 16, 0, 0, 4'b0000, 1));
+        descs.push_back(make_desc(1, KERNEL_1X1, 2, 30, 90, 16, 0, 0, 4'b0000, 0));
+        descs.push_back(make_desc(2, KERNEL_1X1, 40, 9, 300, 16, 0, 0, 4'b0000, 1));
       end
       default: ;
     endcase

@@ -90,6 +90,8 @@ module gw_seq_track
 
   logic send_ok;
   logic send_drain;
+  logic [PLAN_W-1:0] abort_plan;
+  logic abort_held;
   logic [QUIET_W-1:0] quiet_count;
 
   assign head_plan = head[PLAN_W-1:0];
@@ -119,6 +121,10 @@ module gw_seq_track
   assign flush = (state == T_FLUSH);
   assign draining = (state == T_DRAIN || state == T_RECORD || state == T_TAKE);
   assign idle = (state == T_RUN) && (alloc == '0) && !plan_busy;
+
+  // an abort that meets the OK record of the head is charged to the next layer, if one is held
+  assign abort_plan = send_ok ? head_plan + 1'b1 : head_plan;
+  assign abort_held = alloc[abort_plan];
 
   // counts and causes of each layer
   always_ff @(posedge clk) begin
@@ -173,8 +179,8 @@ module gw_seq_track
           && cause[write_err_layer[PLAN_W-1:0]] == CAUSE_OK) begin
         cause[write_err_layer[PLAN_W-1:0]] <= CAUSE_SLVERR;
       end
-      if (abort && alloc[head_plan] && cause[head_plan] == CAUSE_OK) begin
-        cause[head_plan] <= CAUSE_ABORT;
+      if (abort && abort_held && cause[abort_plan] == CAUSE_OK) begin
+        cause[abort_plan] <= CAUSE_ABORT;
       end
 
       if (release_valid) begin
@@ -224,7 +230,7 @@ module gw_seq_track
       case (state)
         T_RUN: begin
           // an abort that finds no layer held or queued met the last record and is dropped
-          if (abort && !alloc[head_plan] && !pop) begin
+          if (abort && !abort_held && !pop) begin
             if (desc_valid) begin
               abort_pending <= 1'b1;
               state <= T_DRAIN;

@@ -55,7 +55,8 @@ module tb_seq;
     INJECT_ABORT,
     INJECT_WRITE,
     INJECT_ABORT_LATE,
-    INJECT_PARAM_LANE
+    INJECT_PARAM_LANE,
+    INJECT_ABORT_MEET
   } inject_e;
 
   inject_e inject = INJECT_NONE;
@@ -70,6 +71,8 @@ module tb_seq;
   int expect_early_layer = -1;
   cause_e exp_cause[$];
   int flushes = 0;
+  int exp_flushes = 1;
+  bit meet_seen = 0;
 
   // descriptors
   desc_t descs[$];
@@ -330,7 +333,16 @@ module tb_seq;
       (records < descs.size() - 1 || desc.draining));
   assign desc.desc = (next_push < descs.size()) ? descs[next_push] : '0;
   logic abort_pulse = 1'b0;
-  assign desc.abort_req = abort_pulse;
+  logic abort_meet;
+
+  // abort in the very cycle in which the layer's OK record is released
+  assign abort_meet = inject == INJECT_ABORT_MEET && !meet_seen && u_seq.u_track.send_ok
+      && u_seq.u_track.head == LAYER_W'(inject_layer);
+  assign desc.abort_req = abort_pulse || abort_meet;
+
+  always @(posedge clk) begin
+    if (abort_meet) meet_seen <= 1'b1;
+  end
 
   always @(posedge clk) begin
     abort_pulse <= (inject == INJECT_ABORT && cycle == inject_at)
@@ -1388,6 +1400,21 @@ module tb_seq;
         descs.push_back(make_desc(1, KERNEL_1X1, 2, 30, 90, 16, 0, 0, 4'b0000, 0));
         descs.push_back(make_desc(2, KERNEL_1X1, 40, 9, 300, 16, 0, 0, 4'b0000, 1));
       end
+      // an abort that meets the OK record of layer 0 goes to layer 1 when it is held (33),
+      // and is dropped when no layer is held or queued (34)
+      33, 34: begin
+        descs.push_back(make_desc(0, KERNEL_3X3, 8, 6, 8, 16, 0, 0, 4'b1111, 0));
+        if (test == 33) descs.push_back(make_desc(1, KERNEL_3X3, 30, 20, 24, 32, 0, 0, 4'b1111, 0));
+        descs.push_back(make_desc(descs.size(), KERNEL_3X3, 12, 10, 8, 16, 0, 0, 4'b1111, 0));
+        hold_last = 1;
+        inject = INJECT_ABORT_MEET;
+        inject_layer = 0;
+        if (test == 33) begin
+          exp_cause = '{CAUSE_OK, CAUSE_ABORT, CAUSE_OK};
+        end else begin
+          exp_flushes = 0;
+        end
+      end
       default: ;
     endcase
     while (exp_cause.size() < descs.size()) exp_cause.push_back(CAUSE_OK);
@@ -1399,7 +1426,7 @@ module tb_seq;
     if (expected.size() != 0) fail($sformatf("%0d segments missing", expected.size()));
     if (inject == INJECT_ABORT_LATE) begin
       if (flushes != 0 || u_seq.desc.draining || !u_seq.desc.idle) fail("late abort not dropped");
-    end else if (inject != INJECT_NONE && flushes != 1) begin
+    end else if (inject != INJECT_NONE && flushes != exp_flushes) begin
       fail($sformatf("%0d flushes", flushes));
     end
     check_written();
@@ -1409,6 +1436,9 @@ module tb_seq;
       fail($sformatf("layer %0d started no read on a row watermark", expect_early_layer));
     if (hold_reads && !reuse_seen) fail("producer slot not reused under a held lookup");
     if (bad_unused && unused_marked == 0) fail("no partial depthwise group loaded");
+    if (inject == INJECT_ABORT_MEET && !meet_seen) fail("abort never met a record");
+    if (inject == INJECT_ABORT_MEET && (u_seq.desc.draining || !u_seq.desc.idle))
+      fail("engine not idle after the abort");
     $display(
         "idle array cycles: lines %0d weights %0d params %0d space %0d room %0d seg %0d other %0d",
         stall_ready, stall_weights, stall_params, stall_space, stall_room, stall_seg, stall_other);

@@ -138,13 +138,23 @@ module gw_act_buf_issue
     end
   end
 
+  // The column count is reset although every row loads it. Synthesis maps the load as
+  // x & ~x on the old count, so a netlist started from X never clears it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ox <= '0;
+    end else if (load) begin
+      ox <= '0;
+    end else if (step) begin
+      ox <= ox + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (load) begin
       cur   <= walk;
-      ox    <= '0;
       pixel <= walk.tag.pixel;
     end else if (step) begin
-      ox    <= ox + 1'b1;
       pixel <= pixel + 1'b1;
     end
     if (load || step) begin

@@ -139,22 +139,35 @@ module gw_act_buf_issue
   end
 
   always_ff @(posedge clk) begin
-    if (load) begin
-      cur   <= walk;
-      ox    <= '0;
-      pixel <= walk.tag.pixel;
-    end else if (step) begin
-      ox    <= ox + 1'b1;
-      pixel <= pixel + 1'b1;
-    end
-    if (load || step) begin
-      col        <= next_col;
-      remaining  <= next_remaining;
-      last       <= (next_remaining == '0);
-      low_word   <= next_place.low_word;
-      tap_offset <= next_place.offset;
-      tap_high   <= next_place.high;
-      tap_pad    <= next_place.pad;
+    if (!rst_n) begin
+      cur        <= '0;
+      ox         <= '0;
+      pixel      <= '0;
+      col        <= '0;
+      remaining  <= '0;
+      last       <= 1'b0;
+      low_word   <= '0;
+      tap_offset <= '0;
+      tap_high   <= '0;
+      tap_pad    <= '0;
+    end else begin
+      if (load) begin
+        cur   <= walk;
+        ox    <= '0;
+        pixel <= walk.tag.pixel;
+      end else if (step) begin
+        ox    <= ox + 1'b1;
+        pixel <= pixel + 1'b1;
+      end
+      if (load || step) begin
+        col        <= next_col;
+        remaining  <= next_remaining;
+        last       <= (next_remaining == '0);
+        low_word   <= next_place.low_word;
+        tap_offset <= next_place.offset;
+        tap_high   <= next_place.high;
+        tap_pad    <= next_place.pad;
+      end
     end
   end
 

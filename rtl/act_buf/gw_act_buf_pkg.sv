@@ -47,9 +47,9 @@ package gw_act_buf_pkg;
     return (pos == POS_W'(RING_WORDS - 1)) ? '0 : pos + 1'b1;
   endfunction
 
-  // Banks take a weighted sum of the address digits rather than the low bits. Lines are
-  // placed at a fixed word pitch, and with low-bit banking every reader of a column
-  // would land in one bank whenever the pitch is a multiple of eight words.
+  // the bank is a weighted sum of the address digits, not the low bits, because lines sit at
+  // a fixed word pitch and low-bit banking would put every reader of a column in one bank
+  // whenever that pitch is a multiple of eight words
   function automatic logic [BANK_W-1:0] bank_of(logic [ACT_AW-1:0] addr);
     logic [BANK_W-1:0] sum;
     logic [BANK_W-1:0] digit;

@@ -131,7 +131,12 @@ module gw_act_buf_plan
   end
 
   always_ff @(posedge clk) begin
-    if (a_to_b) begin
+    if (!rst_n) begin
+      b_line <= '0;
+      b_active <= '0;
+      b_last_word <= '0;
+      b_walk <= '0;
+    end else if (a_to_b) begin
       b_line <= a_line;
       b_active <= a_active;
       b_last_word <= a_last_word;

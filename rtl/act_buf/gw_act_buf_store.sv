@@ -111,8 +111,8 @@ module gw_act_buf_store
     end
   end
 
-  // Fill writes take their bank outright. Readers hold several words of margin,
-  // and the fill never writes more than one word per cycle.
+  // fill writes take their bank outright, which the readers ride out on their margin of
+  // several words because the fill writes at most one word a cycle
   assign fill_bank = bank_of(fill_addr);
 
   for (genvar b = 0; b < ACT_BANKS; b++) begin : g_arb
@@ -216,14 +216,23 @@ module gw_act_buf_store
   end
 
   always_ff @(posedge clk) begin
-    for (int j = 0; j < READERS; j++) begin
-      ret_bank_1[j] <= head[j].bank;
-      ret_pos_1[j]  <= head[j].pos;
+    if (!rst_n) begin
+      ret_bank_1 <= '0;
+      ret_pos_1  <= '0;
+      ret_bank_2 <= '0;
+      ret_pos_2  <= '0;
+      bus_bank   <= '0;
+      bus_pos    <= '0;
+    end else begin
+      for (int j = 0; j < READERS; j++) begin
+        ret_bank_1[j] <= head[j].bank;
+        ret_pos_1[j]  <= head[j].pos;
+      end
+      ret_bank_2 <= ret_bank_1;
+      ret_pos_2  <= ret_pos_1;
+      bus_bank   <= ret_bank_2;
+      bus_pos    <= ret_pos_2;
     end
-    ret_bank_2 <= ret_bank_1;
-    ret_pos_2  <= ret_pos_1;
-    bus_bank   <= ret_bank_2;
-    bus_pos    <= ret_pos_2;
   end
 
   assign bank_read  = port_read;

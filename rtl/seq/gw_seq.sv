@@ -17,8 +17,6 @@ module gw_seq
     gw_post_ctl_if.seq post_ctl
 );
 
-  localparam int CLIENTS = 3;
-
   // plans
   plan_t [PLANS-1:0] plans;
   logic [PLANS-1:0] alloc;

@@ -155,15 +155,18 @@ module gw_seq_compute
   logic side_ready;  // room is checked against the count before a segment loads
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The plan of the current layer is registered, because the four-way select would
-  // otherwise sit in front of every walker decision. A layer starts one cycle after its
-  // plan is published.
+  // the plan of the current layer is registered to keep the four-way select out of every
+  // walker decision, so a layer starts one cycle after its plan is published
   always_ff @(posedge clk) begin
-    p <= plans[cur[PLAN_W-1:0]];
+    if (!rst_n) begin
+      p <= '0;
+    end else begin
+      p <= plans[cur[PLAN_W-1:0]];
+    end
   end
 
-  // The plan register is not reset, so the walker leaves idle on a planned flag sampled with
-  // it. The layer compare then never looks at a plan register that has not been written.
+  // the walker leaves idle on a planned flag sampled with the plan, so the layer compare
+  // never sees a plan slot that has not been published
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       p_planned <= 1'b0;

@@ -36,13 +36,12 @@ module gw_seq_hazard
     output slice_t [PLANS-1:0][PLANS-1:0] slices,
 
     // reads per client (act, weight, param)
-    input logic [2:0] client_end,
-    input logic [2:0][PLAN_W-1:0] client_end_plan,
-    input logic [2:0][COUNT_W-1:0] client_issued,
-    input logic [2:0] client_req_end
+    input logic [CLIENTS-1:0] client_end,
+    input logic [CLIENTS-1:0][PLAN_W-1:0] client_end_plan,
+    input logic [CLIENTS-1:0][COUNT_W-1:0] client_issued,
+    input logic [CLIENTS-1:0] client_req_end
 );
 
-  localparam int CLIENTS = 3;
   localparam int QUOTIENT_W = CH_W;
   localparam int PRODUCT_W = ADDR_W + CH_W;
   localparam int STEP_W = $clog2(QUOTIENT_W + 3);
@@ -141,7 +140,18 @@ module gw_seq_hazard
 
   // the base difference divided by the channel pitch, and the two layout products
   always_ff @(posedge clk) begin
-    if (match_start) begin
+    if (!rst_n) begin
+      negative <= 1'b0;
+      remainder <= '0;
+      divisor <= '0;
+      quotient <= '0;
+      chan_bits <= '0;
+      row_bits <= '0;
+      chan_product <= '0;
+      row_product <= '0;
+      out_span <= '0;
+      joint_span <= '0;
+    end else if (match_start) begin
       negative <= cand.in_base < older.out_base;
       remainder <= (cand.in_base < older.out_base) ? older.out_base - cand.in_base :
           cand.in_base - older.out_base;
@@ -173,7 +183,10 @@ module gw_seq_hazard
 
   // channel offset k: input channel c is output channel c + k of the older layer
   always_ff @(posedge clk) begin
-    if (step == STEP_W'(STEP_DECIDE)) begin
+    if (!rst_n) begin
+      match_ok <= 1'b0;
+      match_slice <= '0;
+    end else if (step == STEP_W'(STEP_DECIDE)) begin
       logic aligned;
       logic contained;
       logic planar;
@@ -203,17 +216,28 @@ module gw_seq_hazard
 
   // ranges and plans of the layers in flight
   always_ff @(posedge clk) begin
-    if (publish) begin
-      plans[plan_index] <= plan;
-    end
-    if (record) begin
-      in_lo[plan_index] <= cand.in_base;
-      in_hi[plan_index] <= cand_in_hi;
-      wgt_hi[plan_index] <= cand_wgt_hi;
-      param_hi[plan_index] <= cand_param_hi;
-      out_hi[plan_index] <= cand_out_hi;
-      out_height[plan_index] <= cand.out_height;
-      out_channels[plan_index] <= cand.out_channels;
+    if (!rst_n) begin
+      plans <= '0;
+      in_lo <= '0;
+      in_hi <= '0;
+      wgt_hi <= '0;
+      param_hi <= '0;
+      out_hi <= '0;
+      out_height <= '0;
+      out_channels <= '0;
+    end else begin
+      if (publish) begin
+        plans[plan_index] <= plan;
+      end
+      if (record) begin
+        in_lo[plan_index] <= cand.in_base;
+        in_hi[plan_index] <= cand_in_hi;
+        wgt_hi[plan_index] <= cand_wgt_hi;
+        param_hi[plan_index] <= cand_param_hi;
+        out_hi[plan_index] <= cand_out_hi;
+        out_height[plan_index] <= cand.out_height;
+        out_channels[plan_index] <= cand.out_channels;
+      end
     end
   end
 
@@ -284,6 +308,7 @@ module gw_seq_hazard
     if (!rst_n || flush) begin
       received <= '0;
       ended <= '0;
+      snapshot <= '0;
     end else begin
       for (int c = 0; c < CLIENTS; c++) begin
         if (client_req_end[c]) begin
@@ -309,8 +334,8 @@ module gw_seq_hazard
     end
   end
 
-  // Registered for timing, so a write waiting on reads goes one cycle later. The flag of a
-  // reused slot is cleared at its allocation, so it never carries the old layer's value.
+  // registered for timing, which makes a write that waits on reads go one cycle later, and
+  // cleared at allocation so that a reused slot never carries the old layer's flag
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       reads_done <= '0;

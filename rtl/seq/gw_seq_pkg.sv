@@ -8,6 +8,9 @@ package gw_seq_pkg;
   // wrapping sequence counters
   localparam int COUNT_W = 16;
 
+  // read clients (act, weight, param)
+  localparam int CLIENTS = 3;
+
   // plan field widths
   localparam int LINE_WORDS_W = 5;
   localparam int GROUP_W = 7;

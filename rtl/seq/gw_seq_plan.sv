@@ -179,6 +179,9 @@ module gw_seq_plan
       idx <= '0;
       bitpos <= '0;
       block_mode <= 1'b0;
+      mul_a <= '0;
+      mul_b <= '0;
+      mul_acc <= '0;
     end else begin
       case (state)
         P_IDLE: begin
@@ -492,255 +495,274 @@ module gw_seq_plan
   end
 
   always_ff @(posedge clk) begin
-    case (state)
-      P_IDLE: begin
-        if (handshake && !take) begin
-          d <= desc;
+    if (!rst_n) begin
+      d <= '0;
+      pl <= '0;
+      q <= '0;
+      hq <= '0;
+      row_step <= '0;
+      fit <= '0;
+      fit_pixels <= '0;
+      fit_words <= '0;
+      fit_rows <= '0;
+      try_value <= '0;
+      try_pixels <= '0;
+      try_words <= '0;
+      try_rows <= '0;
+      unit <= '0;
+      slot_cap <= '0;
+      slot_count <= '0;
+    end else begin
+      case (state)
+        P_IDLE: begin
+          if (handshake && !take) begin
+            d <= desc;
+          end
         end
-      end
 
-      P_BASIC: begin
-        pl <= '0;
-        pl.layer <= d.layer;
-        pl.kernel <= d.kernel;
-        pl.stride2 <= d.stride2;
-        pl.pool <= d.pool;
-        pl.pad_top <= d.pad_top;
-        pl.pad_left <= d.pad_left;
-        pl.zx <= d.zx;
-        pl.in_base <= d.in_base;
-        pl.in_ch_pitch <= d.in_ch_pitch;
-        pl.out_base <= d.out_base;
-        pl.out_row_pitch <= d.out_row_pitch;
-        pl.out_ch_pitch <= d.out_ch_pitch;
-        pl.wgt_base <= d.wgt_base;
-        pl.param_base <= d.param_base;
-        pl.in_width <= d.in_width;
-        pl.in_height <= d.in_height;
-        pl.in_channels <= d.in_channels;
-        pl.calc_width <= d.pool ? (d.out_width << 1) : d.conv_width;
-        pl.calc_height <= d.pool ? (d.out_height << 1) : d.conv_height;
-        pl.out_width <= d.out_width;
-        pl.line_words <= LINE_WORDS_W'(((MAP_W + 1)'(d.in_width) + (MAP_W + 1)'(31)) >> 5);
-        pl.out_words <= LINE_WORDS_W'(((MAP_W + 1)'(d.out_width) + (MAP_W + 1)'(31)) >> 5);
-        pl.groups <= is_dw ? GROUP_W'((d.in_channels + CH_W'(LANES - 1)) >> GROUP_SHIFT) : GROUP_W'(d.out_channels >> GROUP_SHIFT);
-        pl.line_pitch <= (is_1x1 && d.stride2) ? (d.in_row_pitch << 1) : d.in_row_pitch;
-      end
-
-      P_Q: begin
-        q <= mul_acc;
-        row_step <= is_1x1 ? mul_acc : (mul_acc << d.stride2);
-      end
-
-      P_HQ: begin
-        hq <= mul_acc;
-        fit <= '0;
-        fit_pixels <= '0;
-        fit_words <= is_1x1 ? '0 : (d.stride2 ? q : (q << 1));
-        fit_rows <= is_1x1 ? '0 : (d.stride2 ? WIDE_W'(1) : WIDE_W'(2));
-      end
-
-      // band rows: pixels fit the accumulators, the tile fits half the store
-      P_ROW_TRY: begin
-        try_value  <= fit | (MAP_W'(1) << bitpos);
-        try_pixels <= fit_pixels + (WIDE_W'(pl.calc_width) << bitpos);
-        try_words  <= fit_words + (row_step << bitpos);
-        try_rows   <= fit_rows + ((is_1x1 ? WIDE_W'(1) : (WIDE_W'(1) << d.stride2)) << bitpos);
-      end
-
-      P_ROW_CHECK: begin
-        if (try_value <= pl.calc_height && (is_dw || try_pixels <= WIDE_W'(ACC_PIXELS))
-            && ((!is_1x1 && try_rows >= WIDE_W'(d.in_height)) ? hq : try_words)
-            <= WIDE_W'(TILE_WORDS_MAX)) begin
-          fit <= try_value;
-          fit_pixels <= try_pixels;
-          fit_words <= try_words;
-          fit_rows <= try_rows;
+        P_BASIC: begin
+          pl <= '0;
+          pl.layer <= d.layer;
+          pl.kernel <= d.kernel;
+          pl.stride2 <= d.stride2;
+          pl.pool <= d.pool;
+          pl.pad_top <= d.pad_top;
+          pl.pad_left <= d.pad_left;
+          pl.zx <= d.zx;
+          pl.in_base <= d.in_base;
+          pl.in_ch_pitch <= d.in_ch_pitch;
+          pl.out_base <= d.out_base;
+          pl.out_row_pitch <= d.out_row_pitch;
+          pl.out_ch_pitch <= d.out_ch_pitch;
+          pl.wgt_base <= d.wgt_base;
+          pl.param_base <= d.param_base;
+          pl.in_width <= d.in_width;
+          pl.in_height <= d.in_height;
+          pl.in_channels <= d.in_channels;
+          pl.calc_width <= d.pool ? (d.out_width << 1) : d.conv_width;
+          pl.calc_height <= d.pool ? (d.out_height << 1) : d.conv_height;
+          pl.out_width <= d.out_width;
+          pl.line_words <= LINE_WORDS_W'(((MAP_W + 1)'(d.in_width) + (MAP_W + 1)'(31)) >> 5);
+          pl.out_words <= LINE_WORDS_W'(((MAP_W + 1)'(d.out_width) + (MAP_W + 1)'(31)) >> 5);
+          pl.groups <= is_dw ? GROUP_W'((d.in_channels + CH_W'(LANES - 1)) >> GROUP_SHIFT) : GROUP_W'(d.out_channels >> GROUP_SHIFT);
+          pl.line_pitch <= (is_1x1 && d.stride2) ? (d.in_row_pitch << 1) : d.in_row_pitch;
         end
-      end
 
-      P_ROW_FIT: begin
-        pl.band_rows <= band_fit;
-      end
-
-      // channel block, a multiple of the chunk
-      P_CS: begin
-        pl.chan_stride <= ACT_AW'(mul_acc);
-        pl.block_chans <= is_dw ? CH_W'(CHUNK_DW) : block_most;
-        unit <= is_1x1 ? ((mul_acc << 5) + (mul_acc << 2)) : (mul_acc << 2);
-      end
-
-      P_UNIT: begin
-        fit <= '0;
-        fit_words <= '0;
-      end
-
-      P_K_TRY: begin
-        try_value <= fit | (MAP_W'(1) << bitpos);
-        try_words <= fit_words + (unit << bitpos);
-      end
-
-      P_K_CHECK: begin
-        if (try_words <= WIDE_W'(TILE_WORDS_MAX)) begin
-          fit <= try_value;
-          fit_words <= try_words;
+        P_Q: begin
+          q <= mul_acc;
+          row_step <= is_1x1 ? mul_acc : (mul_acc << d.stride2);
         end
-      end
 
-      P_K_FIT: begin
-        logic [WIDE_W-1:0] chans;
-        chans = is_1x1 ? ((WIDE_W'(fit) << 5) + (WIDE_W'(fit) << 2)) : (WIDE_W'(fit) << 2);
-        pl.block_chans <= (chans >= WIDE_W'(block_most)) ? block_most : CH_W'(chans);
-      end
-
-      P_TS: begin
-        pl.tile_words <= (ACT_AW + 1)'(mul_acc);
-      end
-
-      P_BAND: begin
-        pl.band_pitch <= mul_acc;
-      end
-
-      // rows per run, at least RUN_BYTES_MIN where the rows are dense
-      P_BLOCK: begin
-        pl.block_pitch <= mul_acc;
-        fit <= '0;
-        fit_words <= '0;
-      end
-
-      P_RUN_TRY: begin
-        try_value <= fit | (MAP_W'(1) << bitpos);
-        try_words <= fit_words + (WIDE_W'(d.in_width) << bitpos);
-      end
-
-      P_RUN_CHECK: begin
-        logic [MAP_W-1:0] run;
-        run = fit;
-        if (try_words < WIDE_W'(RUN_BYTES_MIN)) begin
-          run = try_value;
-          fit <= try_value;
-          fit_words <= try_words;
+        P_HQ: begin
+          hq <= mul_acc;
+          fit <= '0;
+          fit_pixels <= '0;
+          fit_words <= is_1x1 ? '0 : (d.stride2 ? q : (q << 1));
+          fit_rows <= is_1x1 ? '0 : (d.stride2 ? WIDE_W'(1) : WIDE_W'(2));
         end
-        if (bitpos == '0) begin
-          pl.run_rows <= (run >= MAP_W'((1 << RUN_W) - 1)) ? RUN_W'((1 << RUN_W) - 1) :
-              RUN_W'(run + 1'b1);
-          pl.first_run <= is_1x1 ? RUN_W'(1) : RUN_W'(3) - RUN_W'(d.pad_top);
-          pl.first_run_words <= (is_1x1 ? '0 : ACT_AW'(pl.line_words) << !d.pad_top)
-              + ACT_AW'(pl.line_words);
+
+        // band rows: pixels fit the accumulators, the tile fits half the store
+        P_ROW_TRY: begin
+          try_value  <= fit | (MAP_W'(1) << bitpos);
+          try_pixels <= fit_pixels + (WIDE_W'(pl.calc_width) << bitpos);
+          try_words  <= fit_words + (row_step << bitpos);
+          try_rows   <= fit_rows + ((is_1x1 ? WIDE_W'(1) : (WIDE_W'(1) << d.stride2)) << bitpos);
         end
-      end
 
-      P_FIRST: begin
-        pl.first_run_pitch <= mul_acc;
-      end
-
-      // output rows per slot, at most half a bank
-      P_RUN: begin
-        pl.run_pitch <= mul_acc;
-        fit <= '0;
-        fit_words <= '0;
-      end
-
-      // output rows per slot: the rows that reach SLOT_BYTES_MIN, at most half a bank
-      P_RUN_WORDS: begin
-        pl.run_words <= ACT_AW'(mul_acc);
-        fit <= '0;
-        fit_words <= '0;
-      end
-
-      P_BYTES_TRY: begin
-        try_value <= fit | (MAP_W'(1) << bitpos);
-        try_words <= fit_words + (WIDE_W'(d.out_width) << bitpos);
-      end
-
-      P_BYTES_CHECK: begin
-        if (try_words < WIDE_W'(SLOT_BYTES_TARGET)) begin
-          fit <= try_value;
-          fit_words <= try_words;
+        P_ROW_CHECK: begin
+          if (try_value <= pl.calc_height && (is_dw || try_pixels <= WIDE_W'(ACC_PIXELS))
+              && ((!is_1x1 && try_rows >= WIDE_W'(d.in_height)) ? hq : try_words)
+              <= WIDE_W'(TILE_WORDS_MAX)) begin
+            fit <= try_value;
+            fit_pixels <= try_pixels;
+            fit_words <= try_words;
+            fit_rows <= try_rows;
+          end
         end
-      end
 
-      P_BYTES_DONE: begin
-        slot_cap <= (fit >= MAP_W'((1 << SLOT_ROWS_W) - 1)) ? MAP_W'((1 << SLOT_ROWS_W) - 1) :
-            fit + 1'b1;
-        fit <= '0;
-        fit_words <= '0;
-      end
-
-      P_SLOT_TRY: begin
-        try_value <= fit | (MAP_W'(1) << bitpos);
-        try_words <= fit_words + (WIDE_W'(pl.out_words) << bitpos);
-      end
-
-      P_SLOT_CHECK: begin
-        logic [SLOT_ROWS_W-1:0] rows;
-        rows = SLOT_ROWS_W'(fit);
-        if (try_words <= WIDE_W'(OBUF_BANK_WORDS / 2) && try_value <= rows_out
-            && try_value <= slot_cap) begin
-          rows = SLOT_ROWS_W'(try_value);
-          fit <= try_value;
-          fit_words <= try_words;
+        P_ROW_FIT: begin
+          pl.band_rows <= band_fit;
         end
-        if (bitpos == '0) begin
-          pl.slot_rows <= rows;
-          pl.slot_words <= (try_words <= WIDE_W'(OBUF_BANK_WORDS / 2) && try_value <= rows_out
-              && try_value <= slot_cap) ?
-              (OBUF_LAW + 1)'(try_words) : (OBUF_LAW + 1)'(fit_words);
+
+        // channel block, a multiple of the chunk
+        P_CS: begin
+          pl.chan_stride <= ACT_AW'(mul_acc);
+          pl.block_chans <= is_dw ? CH_W'(CHUNK_DW) : block_most;
+          unit <= is_1x1 ? ((mul_acc << 5) + (mul_acc << 2)) : (mul_acc << 2);
+        end
+
+        P_UNIT: begin
           fit <= '0;
           fit_words <= '0;
         end
-      end
 
-      // slots of a band all but even, so that no short slot waits behind a full one
-      P_COUNT_TRY: begin
-        try_value <= fit | (MAP_W'(1) << bitpos);
-        try_words <= fit_words + (WIDE_W'(pl.slot_rows) << bitpos);
-      end
-
-      P_COUNT_CHECK: begin
-        if (try_words < WIDE_W'(rows_out)) begin
-          fit <= try_value;
-          fit_words <= try_words;
+        P_K_TRY: begin
+          try_value <= fit | (MAP_W'(1) << bitpos);
+          try_words <= fit_words + (unit << bitpos);
         end
-      end
 
-      P_EVEN_START: begin
-        slot_count <= fit + 1'b1;
-        fit <= '0;
-        fit_words <= '0;
-      end
-
-      P_EVEN_TRY: begin
-        try_value <= fit | (MAP_W'(1) << bitpos);
-        try_words <= fit_words + (WIDE_W'(slot_count) << bitpos);
-      end
-
-      P_EVEN_CHECK: begin
-        if (try_words < WIDE_W'(rows_out)) begin
-          fit <= try_value;
-          fit_words <= try_words;
+        P_K_CHECK: begin
+          if (try_words <= WIDE_W'(TILE_WORDS_MAX)) begin
+            fit <= try_value;
+            fit_words <= try_words;
+          end
         end
-      end
 
-      P_EVEN_DONE: begin
-        pl.slot_rows <= SLOT_ROWS_W'(fit + 1'b1);
-      end
+        P_K_FIT: begin
+          logic [WIDE_W-1:0] chans;
+          chans = is_1x1 ? ((WIDE_W'(fit) << 5) + (WIDE_W'(fit) << 2)) : (WIDE_W'(fit) << 2);
+          pl.block_chans <= (chans >= WIDE_W'(block_most)) ? block_most : CH_W'(chans);
+        end
 
-      P_SLOT_WORDS: begin
-        pl.slot_words <= (OBUF_LAW + 1)'(mul_acc);
-      end
+        P_TS: begin
+          pl.tile_words <= (ACT_AW + 1)'(mul_acc);
+        end
 
-      P_BAND_OUT: begin
-        pl.band_out_pitch <= mul_acc;
-      end
+        P_BAND: begin
+          pl.band_pitch <= mul_acc;
+        end
 
-      // byte ranges
-      P_SLOT: begin
-        pl.slot_pitch <= mul_acc;
-      end
+        // rows per run, at least RUN_BYTES_MIN where the rows are dense
+        P_BLOCK: begin
+          pl.block_pitch <= mul_acc;
+          fit <= '0;
+          fit_words <= '0;
+        end
 
-      default: ;
-    endcase
+        P_RUN_TRY: begin
+          try_value <= fit | (MAP_W'(1) << bitpos);
+          try_words <= fit_words + (WIDE_W'(d.in_width) << bitpos);
+        end
+
+        P_RUN_CHECK: begin
+          logic [MAP_W-1:0] run;
+          run = fit;
+          if (try_words < WIDE_W'(RUN_BYTES_MIN)) begin
+            run = try_value;
+            fit <= try_value;
+            fit_words <= try_words;
+          end
+          if (bitpos == '0) begin
+            pl.run_rows <= (run >= MAP_W'((1 << RUN_W) - 1)) ? RUN_W'((1 << RUN_W) - 1) :
+                RUN_W'(run + 1'b1);
+            pl.first_run <= is_1x1 ? RUN_W'(1) : RUN_W'(3) - RUN_W'(d.pad_top);
+            pl.first_run_words <= (is_1x1 ? '0 : ACT_AW'(pl.line_words) << !d.pad_top)
+                + ACT_AW'(pl.line_words);
+          end
+        end
+
+        P_FIRST: begin
+          pl.first_run_pitch <= mul_acc;
+        end
+
+        // output rows per slot, at most half a bank
+        P_RUN: begin
+          pl.run_pitch <= mul_acc;
+          fit <= '0;
+          fit_words <= '0;
+        end
+
+        // output rows per slot, enough to reach SLOT_BYTES_TARGET and at most half a bank
+        P_RUN_WORDS: begin
+          pl.run_words <= ACT_AW'(mul_acc);
+          fit <= '0;
+          fit_words <= '0;
+        end
+
+        P_BYTES_TRY: begin
+          try_value <= fit | (MAP_W'(1) << bitpos);
+          try_words <= fit_words + (WIDE_W'(d.out_width) << bitpos);
+        end
+
+        P_BYTES_CHECK: begin
+          if (try_words < WIDE_W'(SLOT_BYTES_TARGET)) begin
+            fit <= try_value;
+            fit_words <= try_words;
+          end
+        end
+
+        P_BYTES_DONE: begin
+          slot_cap <= (fit >= MAP_W'((1 << SLOT_ROWS_W) - 1)) ? MAP_W'((1 << SLOT_ROWS_W) - 1) :
+              fit + 1'b1;
+          fit <= '0;
+          fit_words <= '0;
+        end
+
+        P_SLOT_TRY: begin
+          try_value <= fit | (MAP_W'(1) << bitpos);
+          try_words <= fit_words + (WIDE_W'(pl.out_words) << bitpos);
+        end
+
+        P_SLOT_CHECK: begin
+          logic [SLOT_ROWS_W-1:0] rows;
+          rows = SLOT_ROWS_W'(fit);
+          if (try_words <= WIDE_W'(OBUF_BANK_WORDS / 2) && try_value <= rows_out
+              && try_value <= slot_cap) begin
+            rows = SLOT_ROWS_W'(try_value);
+            fit <= try_value;
+            fit_words <= try_words;
+          end
+          if (bitpos == '0) begin
+            pl.slot_rows <= rows;
+            pl.slot_words <= (try_words <= WIDE_W'(OBUF_BANK_WORDS / 2) && try_value <= rows_out
+                && try_value <= slot_cap) ?
+                (OBUF_LAW + 1)'(try_words) : (OBUF_LAW + 1)'(fit_words);
+            fit <= '0;
+            fit_words <= '0;
+          end
+        end
+
+        // slots of a band all but even, so that no short slot waits behind a full one
+        P_COUNT_TRY: begin
+          try_value <= fit | (MAP_W'(1) << bitpos);
+          try_words <= fit_words + (WIDE_W'(pl.slot_rows) << bitpos);
+        end
+
+        P_COUNT_CHECK: begin
+          if (try_words < WIDE_W'(rows_out)) begin
+            fit <= try_value;
+            fit_words <= try_words;
+          end
+        end
+
+        P_EVEN_START: begin
+          slot_count <= fit + 1'b1;
+          fit <= '0;
+          fit_words <= '0;
+        end
+
+        P_EVEN_TRY: begin
+          try_value <= fit | (MAP_W'(1) << bitpos);
+          try_words <= fit_words + (WIDE_W'(slot_count) << bitpos);
+        end
+
+        P_EVEN_CHECK: begin
+          if (try_words < WIDE_W'(rows_out)) begin
+            fit <= try_value;
+            fit_words <= try_words;
+          end
+        end
+
+        P_EVEN_DONE: begin
+          pl.slot_rows <= SLOT_ROWS_W'(fit + 1'b1);
+        end
+
+        P_SLOT_WORDS: begin
+          pl.slot_words <= (OBUF_LAW + 1)'(mul_acc);
+        end
+
+        P_BAND_OUT: begin
+          pl.band_out_pitch <= mul_acc;
+        end
+
+        // byte ranges
+        P_SLOT: begin
+          pl.slot_pitch <= mul_acc;
+        end
+
+        default: ;
+      endcase
+    end
   end
 
 endmodule

@@ -227,7 +227,10 @@ module gw_seq_write
 
   // the cursor walks to the first row of the next piece, one row a cycle
   always_ff @(posedge clk) begin
-    if (form) begin
+    if (!rst_n) begin
+      cursor_addr <= '0;
+      cursor_src  <= '0;
+    end else if (form) begin
       cursor_addr <= take_addr + p.out_row_pitch;
       cursor_src  <= take_src + OBUF_LAW'(p.out_words);
     end else if (steps_left != '0) begin
@@ -237,7 +240,17 @@ module gw_seq_write
   end
 
   always_ff @(posedge clk) begin
-    if (form) begin
+    if (!rst_n) begin
+      piece_plan_index <= '0;
+      piece_across <= 1'b0;
+      piece_rows <= '0;
+      piece_chans <= '0;
+      piece_src <= '0;
+      piece_free <= '0;
+      piece_slot_last <= 1'b0;
+      chan <= '0;
+      chan_addr <= '0;
+    end else if (form) begin
       piece_plan_index <= head.plan;
       piece_across <= row_mode;
       piece_rows <= take_rows;

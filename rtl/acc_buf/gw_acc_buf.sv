@@ -158,11 +158,18 @@ module gw_acc_buf
 
   assign b_addr = b_tag.pixel[PIX_W-1:1];
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stored_addr <= '0;
+    end else if (b_read) begin
+      stored_addr <= b_addr;
+    end
+  end
+
   // a pair written after the read was issued is newer than the read data, so take it from the
   // write buffer and keep following the buffer until the pair is used
   always_ff @(posedge clk) begin
     if (b_read) begin
-      stored_addr <= b_addr;
       if (pend_load && (pend_next_addr == b_addr)) begin
         stored_q <= pend_next_data;
       end else if (pend_valid && (pend_addr == b_addr)) begin

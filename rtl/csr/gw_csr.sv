@@ -53,6 +53,13 @@ module gw_csr
   localparam int ERR_ABORT = 5;
   localparam logic [ERR_W-1:0] ERR_LAYER_BITS = 6'b01_1110;
   localparam int CTRL_ABORT = 0;
+  localparam int STATUS_BUSY = 0;
+  localparam int STATUS_DRAINING = 1;
+  localparam int STATUS_FULL = 2;
+  localparam int STATUS_PENDING_LSB = 4;
+  localparam int STATUS_RECORDS_LSB = 8;
+  localparam int STATUS_COUNT_W = 4;
+  localparam int REC_INFO_VALID = 31;
   localparam int CAUSE_W = $bits(cause_e);
   localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int DESC_W = $bits(desc_t);
@@ -65,11 +72,11 @@ module gw_csr
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     cause_e cause;
-    logic [31:0] saturated;
-    logic [31:0] active_cycles;
-    logic [31:0] busy_cycles;
-    logic [31:0] first_beat;
-    logic [31:0] last_beat;
+    logic [STAT_W-1:0] saturated;
+    logic [STAT_W-1:0] active_cycles;
+    logic [STAT_W-1:0] busy_cycles;
+    logic [STAT_W-1:0] first_beat;
+    logic [STAT_W-1:0] last_beat;
   } record_t;
 
   localparam int RECORD_W = $bits(record_t);
@@ -144,7 +151,7 @@ module gw_csr
   cause_e err_cause;
   logic [ADDR_W-1:0] err_addr;
   logic [CHECK_W-1:0] err_check;
-  logic [31:0] cycle;
+  logic [STAT_W-1:0] cycle;
   logic failure;
   logic last_pending_done;
 
@@ -162,8 +169,8 @@ module gw_csr
   assign reg_addr = {apb.paddr[APB_ADDR_W-1:2], 2'b00};
   assign wdata = apb.pwdata;
 
-  // Read data is sampled in the setup phase and held in a flop, so prdata leaves the block
-  // registered and still completes without a wait state.
+  // read data is sampled in the setup phase and held in a flop, so prdata leaves the block
+  // registered and the read still completes without a wait state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       apb_state <= APB_IDLE;
@@ -210,11 +217,11 @@ module gw_csr
     case (reg_addr)
       REG_ID: read_data = ID_VALUE;
       REG_STATUS: begin
-        read_data[0] = (pending_count != '0);
-        read_data[1] = desc.draining || abort_wait;
-        read_data[2] = (slots_used == COUNT_W'(QUEUE_DEPTH));
-        read_data[7:4] = 4'(pending_count);
-        read_data[11:8] = 4'(record_count);
+        read_data[STATUS_BUSY] = (pending_count != '0);
+        read_data[STATUS_DRAINING] = desc.draining || abort_wait;
+        read_data[STATUS_FULL] = (slots_used == COUNT_W'(QUEUE_DEPTH));
+        read_data[STATUS_PENDING_LSB+:STATUS_COUNT_W] = STATUS_COUNT_W'(pending_count);
+        read_data[STATUS_RECORDS_LSB+:STATUS_COUNT_W] = STATUS_COUNT_W'(record_count);
       end
       REG_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status;
       REG_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable;
@@ -237,7 +244,7 @@ module gw_csr
       REG_D_TAG: read_data = tag;
       REG_REC_INFO: begin
         if (record_valid) begin
-          read_data[31] = 1'b1;
+          read_data[REC_INFO_VALID] = 1'b1;
           read_data[TAG_W+CAUSE_W-1:0] = {head.cause, head.tag};
         end
       end
@@ -429,8 +436,8 @@ module gw_csr
   assign last_pending_done = desc.done_valid && (pending_count == COUNT_W'(1));
   assign abort_idle = abort_write && ((pending_count == '0) || last_pending_done);
 
-  // An abort that meets the last record can reach gw_seq after it has let go of every layer.
-  // The wait flag catches that case and logs the abort as if nothing had been pending.
+  // an abort that meets the last record can reach gw_seq after it has let go of every layer,
+  // so the wait flag catches that case and logs the abort as if nothing had been pending
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       abort_q <= 1'b0;

@@ -40,6 +40,8 @@ module gw_csr_check
   // staging fields
   localparam int SHAPE_HEIGHT_LSB = 16;
   localparam int CHANNELS_OUT_LSB = 16;
+  localparam int MODE_KERNEL_LSB = 0;
+  localparam int KERNEL_W = $bits(kernel_e);
   localparam int MODE_STRIDE2 = 4;
   localparam int MODE_POOL = 5;
   localparam int MODE_PAD_TOP = 8;
@@ -89,7 +91,7 @@ module gw_csr_check
   logic [MAP_W-1:0] height;
   logic [CH_W-1:0] in_chans;
   logic [CH_W-1:0] out_chans;
-  logic [1:0] kernel;
+  logic [KERNEL_W-1:0] kernel;
   logic is_1x1;
   logic is_dw;
   logic stride2;
@@ -151,7 +153,7 @@ module gw_csr_check
   assign height = shape[SHAPE_HEIGHT_LSB+:MAP_W];
   assign in_chans = channels[CH_W-1:0];
   assign out_chans = channels[CHANNELS_OUT_LSB+:CH_W];
-  assign kernel = mode[1:0];
+  assign kernel = mode[MODE_KERNEL_LSB+:KERNEL_W];
   assign is_1x1 = (kernel == KERNEL_1X1);
   assign is_dw = (kernel == KERNEL_DW3X3);
   assign stride2 = mode[MODE_STRIDE2];

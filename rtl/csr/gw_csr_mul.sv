@@ -11,8 +11,8 @@ module gw_csr_mul #(
     output logic [A_W+B_W-1:0] product
 );
 
-  // Multiplier bits are taken least significant first, so the adder stays A_W bits wide.
-  // The caller holds the multiplicand through all B_W steps.
+  // multiplier bits go least significant first to keep the adder A_W bits wide, and the
+  // caller must hold the multiplicand through all B_W steps
   logic [A_W-1:0] upper;
   logic [B_W-1:0] lower;
   logic [  A_W:0] sum;

@@ -16,7 +16,7 @@ interface gw_desc_if;
   logic idle;
 
   // free-running cycle count for beat timestamps
-  logic [31:0] cycle;
+  logic [STAT_W-1:0] cycle;
 
   modport csr(
       output desc_valid,

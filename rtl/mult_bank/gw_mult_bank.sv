@@ -51,7 +51,6 @@ module gw_mult_bank
     end
   end
 
-  // payload follows valid and needs no reset
   always_ff @(posedge clk) begin
     if (beat.valid) begin
       mult.mult <= multiples;

@@ -26,6 +26,7 @@ package gw_pkg;
   localparam int REQ_W = 56;
   localparam int SCALE_TERMS = 4;
   localparam int SCALE_EXP_MAX = 23;
+  localparam int STAT_W = 32;
 
   // bus widths
   localparam int ADDR_W = 32;
@@ -68,6 +69,7 @@ package gw_pkg;
   localparam int WGT_BLOCK_WORDS = LANES * TERMS * (CODE_W / 8) / WORD_BYTES;
   localparam int WGT_DW_BLOCK_BYTES = LANES * TAPS * (CODE_W / 8);
   localparam int WGT_DW_BLOCK_WORDS = (WGT_DW_BLOCK_BYTES + WORD_BYTES - 1) / WORD_BYTES;
+  localparam int WGT_SETS = 2;
 
   // output buffer
 `ifdef GW_OBUF_WORDS
@@ -173,11 +175,11 @@ package gw_pkg;
     logic [LAYER_W-1:0] layer;
     cause_e cause;
     logic [ADDR_W-1:0] err_addr;
-    logic [31:0] saturated;
-    logic [31:0] active_cycles;
-    logic [31:0] busy_cycles;
-    logic [31:0] first_beat;
-    logic [31:0] last_beat;
+    logic [STAT_W-1:0] saturated;
+    logic [STAT_W-1:0] active_cycles;
+    logic [STAT_W-1:0] busy_cycles;
+    logic [STAT_W-1:0] first_beat;
+    logic [STAT_W-1:0] last_beat;
   } done_t;
 
   // 2D read request
@@ -238,18 +240,21 @@ package gw_pkg;
 
   // weight code fields
   localparam int TERM_W = 8;
+  localparam int TERM_MAG_W = 3;
+  localparam int TERM_EXP_W = 3;
+  localparam int TERM_EXP_MAX = 4;
 
   typedef struct packed {
     logic sign;
     logic reserved;
-    logic [2:0] mag;
-    logic [2:0] exp;
+    logic [TERM_MAG_W-1:0] mag;
+    logic [TERM_EXP_W-1:0] exp;
   } wterm_t;
 
   function automatic logic term_legal(wterm_t term);
     logic mag_ok;
-    mag_ok = (term.mag == 3'd0) || term.mag[0];
-    return mag_ok && !term.reserved && (term.exp <= 3'd4);
+    mag_ok = (term.mag == '0) || term.mag[0];
+    return mag_ok && !term.reserved && (term.exp <= TERM_EXP_W'(TERM_EXP_MAX));
   endfunction
 
   function automatic logic code_legal(logic [CODE_W-1:0] code);
@@ -257,11 +262,15 @@ package gw_pkg;
   endfunction
 
   // parameter record fields
+  localparam int SCALE_EXP_W = 5;
+  localparam int PARAM_SHIFT_W = 5;
+  localparam int PARAM_SHIFT_RESERVED_W = ACT_W - PARAM_SHIFT_W;
+
   typedef struct packed {
     logic enable;
     logic sign;
     logic reserved;
-    logic [4:0] exp;
+    logic [SCALE_EXP_W-1:0] exp;
   } sterm_t;
 
   typedef struct packed {
@@ -270,8 +279,8 @@ package gw_pkg;
     logic [ACT_W-1:0] clamp_lo;
     logic [ACT_W-1:0] zy;
     sterm_t [SCALE_TERMS-1:0] scale;
-    logic [2:0] shift_reserved;
-    logic [4:0] shift;
+    logic [PARAM_SHIFT_RESERVED_W-1:0] shift_reserved;
+    logic [PARAM_SHIFT_W-1:0] shift;
     logic [BIAS_W-1:0] bias;
   } param_t;
 
@@ -280,7 +289,7 @@ package gw_pkg;
     ok = (param.reserved == '0) && (param.shift_reserved == '0) &&
         ($signed(param.clamp_lo) <= $signed(param.clamp_hi));
     for (int t = 0; t < SCALE_TERMS; t++) begin
-      ok &= !param.scale[t].reserved && (param.scale[t].exp <= 5'(SCALE_EXP_MAX));
+      ok &= !param.scale[t].reserved && (param.scale[t].exp <= SCALE_EXP_W'(SCALE_EXP_MAX));
     end
     return ok;
   endfunction

@@ -9,13 +9,13 @@ module gw_wgt
     gw_wgt_ctl_if.wgt ctl
 );
 
-  localparam int SETS = 2;
+  localparam int SETS = WGT_SETS;
   localparam int CODES_PER_WORD = WORD_W / CODE_W;
   localparam int WORD_COUNT_W = $clog2(WGT_BLOCK_WORDS + 1);
   localparam int WORD_INDEX_W = $clog2(WGT_BLOCK_WORDS);
 
-  // Below 16 lanes a depthwise block ends inside a word. The rest of that word is not
-  // fetched, so its codes are undefined and are neither checked nor loaded.
+  // below 16 lanes a depthwise block ends inside a word whose rest is not fetched, so those
+  // codes are undefined and are neither checked nor loaded
   localparam int DW_TAIL_CODES = (LANES * TAPS) % CODES_PER_WORD;
   localparam logic [CODES_PER_WORD-1:0] DW_TAIL_SKIP =
       (DW_TAIL_CODES == 0) ? '0 : ~CODES_PER_WORD'((1 << DW_TAIL_CODES) - 1);
@@ -233,11 +233,21 @@ module gw_wgt
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_word <= '0;
+      read_set  <= 1'b0;
+      read_dw   <= 1'b0;
+      read_last <= 1'b0;
+    end else if (copy_read) begin
+      read_word <= copy_word;
+      read_set  <= copy_set;
+      read_dw   <= copy_dw;
+      read_last <= copy_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (copy_read) begin
-      read_word  <= copy_word;
-      read_set   <= copy_set;
-      read_dw    <= copy_dw;
-      read_last  <= copy_last;
       read_layer <= copy_layer;
       read_bad   <= copy_bad;
     end
@@ -257,12 +267,22 @@ module gw_wgt
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_word <= '0;
+      load_set  <= 1'b0;
+      load_dw   <= 1'b0;
+      load_last <= 1'b0;
+    end else if (read_valid) begin
+      load_word <= read_word_hot;
+      load_set  <= read_set;
+      load_dw   <= read_dw;
+      load_last <= read_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (read_valid) begin
       load_data  <= ram_rdata;
-      load_word  <= read_word_hot;
-      load_set   <= read_set;
-      load_dw    <= read_dw;
-      load_last  <= read_last;
       load_layer <= read_layer;
       load_bad   <= read_bad;
     end

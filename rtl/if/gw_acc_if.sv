@@ -6,6 +6,16 @@ interface gw_acc_if;
   logic [LANES-1:0][ACC_W-1:0] acc;
   beat_tag_t tag;
 
-  modport source(output valid, output acc, output tag);
-  modport sink(input valid, input acc, input tag);
+  // verilog_format: off
+  modport source(
+      output valid,
+      output acc,
+      output tag
+  );
+  modport sink(
+      input valid,
+      input acc,
+      input tag
+  );
+  // verilog_format: on
 endinterface

@@ -6,7 +6,22 @@ interface gw_beat_if;
   logic [LANES-1:0][TAPS-1:0] pad;
   beat_tag_t tag;
 
-  modport source(output valid, output act, output pad, output tag);
-  modport sink(input valid, input act, input pad, input tag);
-  modport monitor(input valid, input tag);
+  // verilog_format: off
+  modport source(
+      output valid,
+      output act,
+      output pad,
+      output tag
+  );
+  modport sink(
+      input valid,
+      input act,
+      input pad,
+      input tag
+  );
+  modport monitor(
+      input valid,
+      input tag
+  );
+  // verilog_format: on
 endinterface

@@ -6,7 +6,20 @@ interface gw_mult_if;
   logic [GENS-1:0][MULTIPLES-1:0][MULT_W-1:0] mult;
   beat_tag_t tag;
 
-  modport source(output valid, output mult, output tag);
-  modport sink(input valid, input mult, input tag);
-  modport monitor(input valid, input tag);
+  // verilog_format: off
+  modport source(
+      output valid,
+      output mult,
+      output tag
+  );
+  modport sink(
+      input valid,
+      input mult,
+      input tag
+  );
+  modport monitor(
+      input valid,
+      input tag
+  );
+  // verilog_format: on
 endinterface

@@ -9,7 +9,14 @@ interface gw_obuf_rd_if;
   logic rsp_valid;
   logic [WORD_W-1:0] rsp_data;
 
-  modport dma(output req_valid, input req_ready, output req_addr, input rsp_valid, input rsp_data);
+  // verilog_format: off
+  modport dma(
+      output req_valid,
+      input req_ready,
+      output req_addr,
+      input rsp_valid,
+      input rsp_data
+  );
   modport post(
       input req_valid,
       output req_ready,
@@ -17,4 +24,5 @@ interface gw_obuf_rd_if;
       output rsp_valid,
       output rsp_data
   );
+  // verilog_format: on
 endinterface

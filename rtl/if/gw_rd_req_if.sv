@@ -5,6 +5,16 @@ interface gw_rd_req_if;
   logic ready;
   rd_req_t req;
 
-  modport seq(output valid, input ready, output req);
-  modport dma(input valid, output ready, input req);
+  // verilog_format: off
+  modport seq(
+      output valid,
+      input ready,
+      output req
+  );
+  modport dma(
+      input valid,
+      output ready,
+      input req
+  );
+  // verilog_format: on
 endinterface

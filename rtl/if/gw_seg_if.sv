@@ -11,6 +11,20 @@ interface gw_seg_if;
   // clears ring state after a drain
   logic flush;
 
-  modport seq(output valid, input ready, output seg, input done, output flush);
-  modport act_buf(input valid, output ready, input seg, output done, input flush);
+  // verilog_format: off
+  modport seq(
+      output valid,
+      input ready,
+      output seg,
+      input done,
+      output flush
+  );
+  modport act_buf(
+      input valid,
+      output ready,
+      input seg,
+      output done,
+      input flush
+  );
+  // verilog_format: on
 endinterface

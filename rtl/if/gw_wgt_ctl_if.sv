@@ -8,6 +8,18 @@ interface gw_wgt_ctl_if;
 
   logic flush;
 
-  modport seq(input block_loaded, input block_bad, input block_layer, output flush);
-  modport wgt(output block_loaded, output block_bad, output block_layer, input flush);
+  // verilog_format: off
+  modport seq(
+      input block_loaded,
+      input block_bad,
+      input block_layer,
+      output flush
+  );
+  modport wgt(
+      output block_loaded,
+      output block_bad,
+      output block_layer,
+      input flush
+  );
+  // verilog_format: on
 endinterface

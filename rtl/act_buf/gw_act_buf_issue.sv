@@ -138,33 +138,36 @@ module gw_act_buf_issue
     end
   end
 
-  // The column count is reset although every row loads it. Synthesis maps the load as
-  // x & ~x on the old count, so a netlist started from X never clears it.
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      ox <= '0;
-    end else if (load) begin
-      ox <= '0;
-    end else if (step) begin
-      ox <= ox + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load) begin
-      cur   <= walk;
-      pixel <= walk.tag.pixel;
-    end else if (step) begin
-      pixel <= pixel + 1'b1;
-    end
-    if (load || step) begin
-      col        <= next_col;
-      remaining  <= next_remaining;
-      last       <= (next_remaining == '0);
-      low_word   <= next_place.low_word;
-      tap_offset <= next_place.offset;
-      tap_high   <= next_place.high;
-      tap_pad    <= next_place.pad;
+    if (!rst_n) begin
+      cur        <= '0;
+      ox         <= '0;
+      pixel      <= '0;
+      col        <= '0;
+      remaining  <= '0;
+      last       <= 1'b0;
+      low_word   <= '0;
+      tap_offset <= '0;
+      tap_high   <= '0;
+      tap_pad    <= '0;
+    end else begin
+      if (load) begin
+        cur   <= walk;
+        ox    <= '0;
+        pixel <= walk.tag.pixel;
+      end else if (step) begin
+        ox    <= ox + 1'b1;
+        pixel <= pixel + 1'b1;
+      end
+      if (load || step) begin
+        col        <= next_col;
+        remaining  <= next_remaining;
+        last       <= (next_remaining == '0);
+        low_word   <= next_place.low_word;
+        tap_offset <= next_place.offset;
+        tap_high   <= next_place.high;
+        tap_pad    <= next_place.pad;
+      end
     end
   end
 

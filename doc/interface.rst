@@ -659,8 +659,10 @@ their remaining beats strobed off, for the failing and later layers only.
 ``STATUS.DRAINING`` is set until no AXI transaction is outstanding. Then the
 records are written in order: the failing layer's with its cause, and one
 for every later accepted layer with cause CANCELLED. ``ERR_STATUS`` gets the
-bit of the failing cause, ``ERR_LAYER`` and ``ERR_ADDR`` are written, and
-``IRQ_STATUS.ERROR`` is set.
+bit of the failing cause and no other bit, ``ERR_LAYER`` and ``ERR_ADDR`` are
+written, and ``IRQ_STATUS.ERROR`` is set. Error responses to bursts of
+cancelled layers, illegal weight codes or malformed records of cancelled
+layers, and errors of the failing layer after its first set no bit.
 
 An abort with no layer in flight only sets ``ERR_STATUS.ABORT``. Software
 clears ``ERR_STATUS`` to resume pushing. The content of the failing and

@@ -57,6 +57,9 @@ table says decimal. Lines starting with ``#`` are comments.
        count (decimal). For a cause other than OK the count is an upper bound,
        because the count of a failed or cancelled layer depends on timing, and
        a count of ``-`` is not checked.
+   * - ``error_bursts N``
+     - The next record with cause SLVERR or DECERR must find exactly N bursts
+       with an error response since the last wait for idle (decimal).
    * - ``abort_at N``
      - Write ``CTRL.ABORT`` N cycles after the last push (decimal).
    * - ``abort_in_burst N``
@@ -113,9 +116,12 @@ because the layer came after a failing one. Other refusals fail the test unless
 ``push_expect`` names them.
 
 For every record with a cause from WEIGHT_CODE to ABORT, ``IRQ_STATUS.ERROR``
-and the bit of the cause in ``ERR_STATUS`` must be set, and ``ERR_LAYER`` must
-hold the tag and cause. ``ERR_ADDR`` must be the address of a burst that got
-the error response for SLVERR and DECERR, and zero otherwise. ``irq_done`` and
+must be set and ``ERR_LAYER`` must hold the tag and cause. ``ERR_STATUS`` must
+hold the bit of the cause and no other bit, except ``ABORT`` when an abort was
+written since the last wait for idle, because that abort can find no layer
+left. For SLVERR and DECERR, ``ERR_ADDR`` must be the address of a burst that
+got an error response since the last wait for idle, and that burst's address
+when it is the only one. For other causes it must be zero. ``irq_done`` and
 ``irq_error`` must equal the status bits under their enables, and they may
 fall only after a write to ``IRQ_STATUS`` or ``IRQ_ENABLE``.
 

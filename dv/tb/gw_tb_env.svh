@@ -134,6 +134,7 @@ class gw_tb_env;
   task write(input bit [11:0] address, input bit [31:0] data, input bit [3:0] strobe = 4'hf);
     apb.write(address, data, strobe);
     if (address == RegIrqStatus || address == RegIrqEnable) irq_write_cycle = cycle;
+    if (address == RegCtrl && data[0]) board.note_abort();
     if (address == RegIrqEnable) begin
       if (strobe[0]) irq_enable = data[1:0];
     end
@@ -154,6 +155,7 @@ class gw_tb_env;
     slot_desc.delete();
     slot_refused.delete();
     next_slot = 0;
+    board.start_segment(axi.error_addresses.size());
     apb_vif.rst_n <= 1'b1;
     gw_tb_log::info($sformatf("reset released after %0d cycles", cycles));
     if (first_write) begin
@@ -273,6 +275,9 @@ class gw_tb_env;
 
   task check_error_state(gw_tb_rec_regs_t record);
     bit [31:0] value;
+    bit [31:0] status;
+    bit [31:0] layer;
+    bit [31:0] address;
 
     // records are written after the drain, and nothing can start until ERR_STATUS is cleared
     if (later_slots_cancelled()) begin
@@ -287,17 +292,11 @@ class gw_tb_env;
     end
     read(RegIrqStatus, value);
     if (!value[1]) gw_tb_log::error($sformatf("IRQ_STATUS.ERROR clear after cause %0d", record.cause));
-    read(RegErrStatus, value);
-    if (!value[record.cause])
-      gw_tb_log::error($sformatf("ERR_STATUS %02h lacks the bit of cause %0d", value, record.cause));
-    expect_read(RegErrLayer, {12'd0, 4'(record.cause), record.tag}, "ERR_LAYER");
-    read(RegErrAddr, value);
-    if (record.cause == CauseSlverr || record.cause == CauseDecerr) begin
-      if (!(value inside {axi.error_addresses}))
-        gw_tb_log::error($sformatf("ERR_ADDR %08h is no burst that got an error", value));
-    end else if (value != 0) begin
-      gw_tb_log::error($sformatf("ERR_ADDR %08h for cause %0d", value, record.cause));
-    end
+    read(RegErrStatus, status);
+    read(RegErrLayer, layer);
+    read(RegErrAddr, address);
+    board.check_error_registers(record.tag, record.cause, status, layer, address,
+                                axi.error_addresses);
   endtask
 
   function void match_record(gw_tb_rec_regs_t record);
@@ -410,6 +409,7 @@ class gw_tb_env;
     check_outputs_if_ok();
     abort_hit = 0;
     segment_first_slot = slot_desc.size();
+    board.start_segment(axi.error_addresses.size());
   endtask
 
   // reset in traffic, losing every layer pushed since the last wait for idle

@@ -15,8 +15,6 @@ typedef struct {
   bit [31:0] last_beat;
 } gw_tb_rec_regs_t;
 
-typedef bit [31:0] gw_tb_desc_words_t[12];
-
 typedef struct {
   int first;
   int second;
@@ -40,7 +38,6 @@ class gw_tb_scoreboard;
   int error_mark;
   int error_bursts_expected[$];
   bit segment_abort;
-  gw_tb_desc_words_t segment_descs[$];
 
   function void expect_byte(bit [31:0] address, bit [7:0] value);
     expected[address] = value;
@@ -147,69 +144,17 @@ class gw_tb_scoreboard;
   function void start_segment(int error_count);
     error_mark = error_count;
     segment_abort = 0;
-    segment_descs.delete();
-  endfunction
-
-  function void note_push(bit [31:0] words[12]);
-    segment_descs.push_back(words);
   endfunction
 
   function void note_abort();
     segment_abort = 1;
   endfunction
 
-  static function bit term_legal(bit [7:0] term);
-    return !term[6] && term[5:3] inside {3'd0, 3'd1, 3'd3, 3'd5, 3'd7} && term[2:0] <= 3'd4;
-  endfunction
-
-  static function bit record_malformed(gw_tb_mem memory, bit [31:0] address);
-    bit [7:0] record[16];
-    foreach (record[i]) record[i] = memory.read_byte(address + 32'(i));
-    if (record[3][7:5] != 0) return 1;
-    for (int t = 4; t < 8; t++) if (record[t][5] || record[t][4:0] > 5'd23) return 1;
-    if ($signed(record[9]) > $signed(record[10])) return 1;
-    for (int i = 11; i < 16; i++) if (record[i] != 0) return 1;
-    return 0;
-  endfunction
-
-  // WEIGHT_CODE and PARAM bits of the faults that the segment's layers hold in memory
-  function bit [5:0] fault_bits(gw_tb_mem memory);
-    bit [5:0] bits;
-    foreach (segment_descs[d]) begin
-      bit [31:0] words[12] = segment_descs[d];
-      int kernel = int'(words[10][1:0]);
-      int channels = int'(words[9][10:0]);
-      int out_channels = int'(words[9][26:16]);
-      int groups = kernel == 2 ? (channels + 15) / 16 : (out_channels + 15) / 16;
-      int used = kernel == 2 ? channels : out_channels;
-      longint chunks = kernel == 0 ? (channels + 3) / 4 : kernel == 1 ? (channels + 35) / 36 : 1;
-      longint blob = longint'(groups) * chunks * (kernel == 2 ? 288 : 1152);
-      if (!bits[1]) begin
-        for (longint i = 0; i < blob; i++) begin
-          if (!term_legal(memory.read_byte(words[2] + 32'(i)))) begin
-            bits[1] = 1;
-            break;
-          end
-        end
-      end
-      if (!bits[2]) begin
-        for (int c = 0; c < used; c++) begin
-          if (record_malformed(memory, words[3] + 32'(16 * c))) begin
-            bits[2] = 1;
-            break;
-          end
-        end
-      end
-    end
-    return bits;
-  endfunction
-
-  // ERR_STATUS gets the bit of the failing cause. Another bit is accepted only for an event whose
-  // report is not fixed: an abort written in the segment, error responses besides the failing
-  // one, and faults that the segment's layers hold.
+  // A drain sets only the bit of the failing cause. An abort written in the segment can still set
+  // ABORT when it finds no layer left, so that bit alone is accepted besides.
   function void check_error_registers(bit [15:0] tag, int cause, bit [31:0] status,
                                       bit [31:0] layer, bit [31:0] address,
-                                      bit [31:0] error_addresses[$], gw_tb_mem memory);
+                                      bit [31:0] error_addresses[$]);
     bit [31:0] own = 32'h1 << cause;
     bit [31:0] extra = status & ~own;
     bit [31:0] open;
@@ -221,13 +166,11 @@ class gw_tb_scoreboard;
       gw_tb_log::error($sformatf("ERR_STATUS %02h lacks the bit of cause %0d", status, cause));
     if (extra != 0) begin
       if (segment_abort) open[5] = 1;
-      if (bursts.size() > (bus ? 1 : 0)) open[4:3] = 2'b11;
-      if (extra[2:1] != 0) open |= 32'(fault_bits(memory));
       if ((extra & ~open) != 0)
-        gw_tb_log::error($sformatf("ERR_STATUS %02h after cause %0d, bits %02h have no event",
+        gw_tb_log::error($sformatf("ERR_STATUS %02h after cause %0d, bits %02h are not its own",
                                    status, cause, extra & ~open));
       else
-        gw_tb_log::info($sformatf("ERR_STATUS %02h after cause %0d holds bits of other events",
+        gw_tb_log::info($sformatf("ERR_STATUS %02h after cause %0d holds the bit of a later abort",
                                   status, cause));
     end
     if (layer != {12'd0, 4'(cause), tag})

@@ -255,6 +255,10 @@ class gw_tb_stim_reader;
             board.records.push_back(record);
           end
         end
+        "error_bursts": begin
+          if (tokens.size() != 2) fail("error_bursts takes one number");
+          else board.error_bursts_expected.push_back(int'(dec(tokens[1])));
+        end
         "abort_at": begin
           if (tokens.size() != 2) fail("abort_at takes one number");
           else plan.add_action(ACT_ABORT_AT, int'(dec(tokens[1])));

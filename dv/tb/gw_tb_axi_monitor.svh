@@ -21,7 +21,6 @@ class gw_tb_axi_monitor;
   int read_len_max = 32;
   int write_len_max = 64;
 
-  bit was_in_reset;
   bit previous_awvalid;
   bit previous_awready;
   gw_tb_addr_beat_t previous_aw;
@@ -124,21 +123,17 @@ class gw_tb_axi_monitor;
     bit r_handshake = vif.rvalid && vif.rready;
     bit b_handshake = vif.bvalid && vif.bready;
 
-    // nothing is accepted once reset has been sampled
+    // nothing is accepted from the first cycle of reset
     if (!vif.rst_n) begin
-      if (was_in_reset) begin
-        if (apb.pready) gw_tb_log::error("pready high in reset");
-        if (vif.rready) gw_tb_log::error("rready high in reset");
-        if (vif.bready) gw_tb_log::error("bready high in reset");
-        if (vif.awvalid) gw_tb_log::error("awvalid high in reset");
-        if (vif.wvalid) gw_tb_log::error("wvalid high in reset");
-        if (vif.arvalid) gw_tb_log::error("arvalid high in reset");
-      end
-      was_in_reset = 1;
+      if (apb.pready) gw_tb_log::error("pready high in reset");
+      if (vif.rready) gw_tb_log::error("rready high in reset");
+      if (vif.bready) gw_tb_log::error("bready high in reset");
+      if (vif.awvalid) gw_tb_log::error("awvalid high in reset");
+      if (vif.wvalid) gw_tb_log::error("wvalid high in reset");
+      if (vif.arvalid) gw_tb_log::error("arvalid high in reset");
       reset();
       return;
     end
-    was_in_reset = 0;
 
     // valid and payload held until ready
     if (previous_awvalid && !previous_awready) begin

@@ -7,7 +7,8 @@ FORMAL_MAKE_JOBS ?= 5
 SIM_CYCLES ?= 50000
 export TMPDIR := /tmp
 
-DMA_TASKS := read read_squash write write_squash ar_page read_count read_reach write_reach across_reach
+DMA_TASKS := read read_squash write write_squash write_strobes write_bytes ar_page read_count write_count \
+  read_reach write_reach across_reach
 CSR_TASKS := order registers reach
 
 VLT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -O1 \

@@ -398,10 +398,14 @@ module gw_dma_fv
     logic [CNT_W-1:0] beats;
     logic [CNT_W-1:0] bytes;
     logic across;
+    logic merged;
     logic [BANK_W-1:0] bank;
     logic [OBUF_LAW-1:0] word;
     logic [CNT_W-1:0] row_words;
     logic [ROWS_W-1:0] rows;
+    logic [CNT_W-1:0] row_bytes;
+    logic [LANE_W-1:0] lane;
+    logic [LANE_W-1:0] pitch_lane;
   } wr_slot_t;
 
   wr_slot_t [WR_SLOTS-1:0] wr_slot;
@@ -413,6 +417,8 @@ module gw_dma_fv
   logic [CNT_W-1:0] aw_beats;
   logic [CNT_W-1:0] w_beats;
   logic [CNT_W-1:0] w_bytes;
+  logic [CNT_W-1:0] w_col;
+  logic [LANE_W-1:0] w_shift;
   logic wr_hold;
   wr_req_t wr_held;
   wr_req_t wr_new;
@@ -540,12 +546,29 @@ module gw_dma_fv
   logic [CNT_W-1:0] w_bytes_expect;
   logic aw_req_end;
   logic w_req_end;
+  logic [LANE_W-1:0] w_lane;
+  logic [CNT_W-1:0] w_len;
+  logic w_row_end;
+  logic [AXI_STRB_W-1:0] w_strb_expect;
 
   assign aw_expect = wr_slot[aw_seq[0]].beats;
   assign w_expect = wr_slot[w_seq[0]].beats;
   assign w_bytes_expect = wr_slot[w_seq[0]].bytes;
   assign aw_req_end = (aw_beats + CNT_W'(axi.awlen) + 1'b1 == aw_expect);
   assign w_req_end = (w_beats + 1'b1 == w_expect);
+
+  // strobes expected on this beat, from the row's first byte lane and length
+  assign w_lane = wr_slot[w_seq[0]].lane + w_shift;
+  assign w_len = wr_slot[w_seq[0]].merged ? wr_slot[w_seq[0]].bytes
+      : wr_slot[w_seq[0]].row_bytes;
+  assign w_row_end = (32'(w_col) == (32'(w_lane) + 32'(w_len) - 1) >> LANE_W);
+
+  always_comb begin
+    for (int b = 0; b < AXI_STRB_W; b++) begin
+      w_strb_expect[b] = (32'({w_col, LANE_W'(b)}) >= 32'(w_lane))
+          && (32'({w_col, LANE_W'(b)}) < 32'(w_lane) + 32'(w_len));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (wr_accept) begin
@@ -554,10 +577,14 @@ module gw_dma_fv
       );
       wr_slot[wr_seq[0]].bytes <= bytes_of(wr_req.req.row_bytes, wr_req.req.rows);
       wr_slot[wr_seq[0]].across <= wr_req.across;
+      wr_slot[wr_seq[0]].merged <= (wr_req.req.pitch == ADDR_W'(wr_req.req.row_bytes));
       wr_slot[wr_seq[0]].bank <= wr_req.req.src[OBUF_AW-1:OBUF_LAW];
       wr_slot[wr_seq[0]].word <= wr_req.req.src[OBUF_LAW-1:0];
       wr_slot[wr_seq[0]].row_words <= words_of(wr_req.req.row_bytes);
       wr_slot[wr_seq[0]].rows <= wr_req.req.rows;
+      wr_slot[wr_seq[0]].row_bytes <= CNT_W'(wr_req.req.row_bytes);
+      wr_slot[wr_seq[0]].lane <= wr_req.req.base[LANE_W-1:0];
+      wr_slot[wr_seq[0]].pitch_lane <= wr_req.req.pitch[LANE_W-1:0];
     end
   end
 
@@ -571,6 +598,8 @@ module gw_dma_fv
       aw_beats <= '0;
       w_beats <= '0;
       w_bytes <= '0;
+      w_col <= '0;
+      w_shift <= '0;
     end else begin
       if (wr_accept) begin
         wr_seq <= wr_seq + 1'b1;
@@ -594,9 +623,17 @@ module gw_dma_fv
           w_seq   <= w_seq + 1'b1;
           w_beats <= '0;
           w_bytes <= '0;
+          w_col   <= '0;
+          w_shift <= '0;
         end else begin
           w_beats <= w_beats + 1'b1;
           w_bytes <= w_bytes + ones(axi.wstrb);
+          if (w_row_end) begin
+            w_col   <= '0;
+            w_shift <= w_shift + wr_slot[w_seq[0]].pitch_lane;
+          end else begin
+            w_col <= w_col + 1'b1;
+          end
         end
       end
     end
@@ -646,12 +683,14 @@ module gw_dma_fv
   // internal views of the engine's own burst counts
   logic [$clog2(RD_OUTSTANDING+1)-1:0] rd_outstanding;
   logic [$clog2(WR_OUTSTANDING+1)-1:0] wr_outstanding;
+  logic [$clog2(WR_OUTSTANDING+1)-1:0] wr_accepted;
   logic track_valid;
   logic track_marker;
   logic [ADDR_W-LANE_W-1:0] track_addr;
 
   assign rd_outstanding = dut.u_rd.u_burst.outstanding;
   assign wr_outstanding = dut.u_wr.u_resp.outstanding;
+  assign wr_accepted = dut.u_wr.u_resp.accepted;
   assign track_valid = dut.u_rd.track_valid;
   assign track_marker = dut.u_rd.track.marker;
   assign track_addr = dut.u_rd.track.addr;
@@ -664,11 +703,16 @@ module gw_dma_fv
   logic w_last_ok;
   logic rd_count_ok;
   logic wr_count_ok;
+  logic wr_slots_ok;
+  logic aw_open_ok;
+  logic writes_split_ok;
   logic src_owned;
   logic done_owned;
   logic ar_in_request;
   logic aw_in_request;
   logic w_request_ok;
+  logic w_strb_ok;
+  logic w_bytes_ok;
   logic done_after_data;
   logic obuf_addr_ok;
   logic src_after_reads;
@@ -697,10 +741,17 @@ module gw_dma_fv
   assign w_last_ok = (axi.wlast == (w_beat == aq_len[aq_head]));
   assign wr_count_ok = (32'(writes) <= WR_OUTSTANDING)
       && (32'(wr_outstanding) == 32'(writes) + 32'(axi.awvalid));
+
+  // slots, open bursts and the split of accepted bursts, which make the burst count inductive
+  assign wr_slots_ok = (32'(wr_outstanding) <= WR_OUTSTANDING);
+  assign aw_open_ok = (32'(aw_open) == 32'(wr_accepted) + 32'(axi.wvalid && axi.wlast));
+  assign writes_split_ok = (32'(writes) == 32'(aw_open) + 32'(b_owed));
   assign aw_in_request = (aw_seq != wr_seq)
       && (32'(aw_beats) + 32'(axi.awlen) + 1 <= 32'(aw_expect));
-  assign w_request_ok = (w_seq != wr_seq) && (!w_req_end
-      || axi.wlast && (w_bytes + ones(axi.wstrb) == w_bytes_expect));
+  assign w_request_ok = (w_seq != wr_seq) && (!w_req_end || axi.wlast);
+  assign w_strb_ok = (w_seq != wr_seq) && (axi.wstrb == w_strb_expect);
+  assign w_bytes_ok = (w_seq != wr_seq)
+      && (!w_req_end || (w_bytes + ones(axi.wstrb) == w_bytes_expect));
 
   // one src_done and one done per request
   assign src_owned = (src_seq != wr_seq);
@@ -756,10 +807,14 @@ module gw_dma_fv
   cover property (@(posedge clk) rst_n && wr_req.done);
   cover property (@(posedge clk) rst_n && wr_req.src_done && wr_slot[src_seq[0]].across
       && (wr_slot[src_seq[0]].rows == ROWS_W'(2)));
+  cover property (@(posedge clk) rst_n && w_take && w_req_end && wr_slot[w_seq[0]].across
+      && wr_slot[w_seq[0]].merged && (wr_slot[w_seq[0]].rows == ROWS_W'(2)));
 `endif
 `ifdef GW_FV_REACH_ACROSS
   cover property (@(posedge clk) rst_n && wr_req.done && wr_slot[done_seq[0]].across
       && (wr_slot[done_seq[0]].rows == ROWS_W'(2)));
+  cover property (@(posedge clk) rst_n && wr_req.done && wr_slot[done_seq[0]].across
+      && wr_slot[done_seq[0]].merged && (wr_slot[done_seq[0]].rows == ROWS_W'(2)));
 `endif
 
 `ifdef GW_FV_AR_PAGE
@@ -769,6 +824,11 @@ module gw_dma_fv
 `ifdef GW_FV_READ_COUNT
   assert property (@(posedge clk) !rst_n || rd_count_ok);
   assert property (@(posedge clk) !rst_n || !ctl.rd_idle || rd_idle_ok);
+`endif
+
+`ifdef GW_FV_WRITE_COUNT
+  assert property (@(posedge clk) !rst_n || wr_count_ok);
+  assert property (@(posedge clk) !rst_n || wr_slots_ok && aw_open_ok && writes_split_ok);
 `endif
 
 `ifdef GW_FV_READ
@@ -792,6 +852,7 @@ module gw_dma_fv
   assert property (@(posedge clk) !rst_n || !axi.awvalid || aw_in_page);
   assert property (@(posedge clk) !rst_n || !axi.wvalid || w_owned && w_last_ok);
   assert property (@(posedge clk) !rst_n || wr_count_ok);
+  assert property (@(posedge clk) !rst_n || wr_slots_ok && aw_open_ok && writes_split_ok);
   assert property (@(posedge clk) !rst_n || !wr_req.src_done || src_owned);
   assert property (@(posedge clk) !rst_n || !wr_req.done || done_owned);
   assert property (@(posedge clk) !rst_n || !ctl.wr_idle || wr_idle_ok);
@@ -802,6 +863,14 @@ module gw_dma_fv
   assert property (@(posedge clk) !rst_n || !obuf_take || obuf_addr_ok);
   assert property (@(posedge clk) !rst_n || !wr_req.src_done || src_after_reads);
 `endif
+`endif
+
+`ifdef GW_FV_WRITE_STROBES
+  assert property (@(posedge clk) !rst_n || !w_take || w_strb_ok);
+`endif
+
+`ifdef GW_FV_WRITE_BYTES
+  assert property (@(posedge clk) !rst_n || !w_take || w_bytes_ok);
 `endif
 `else
   default clocking cb @(posedge clk);
@@ -814,6 +883,7 @@ module gw_dma_fv
   int words;
   int dones;
   int across_dones;
+  int merged_dones;
 
   always_ff @(posedge clk) begin
     rd_requests <= rd_requests + 32'(rd_accept);
@@ -821,14 +891,17 @@ module gw_dma_fv
     words <= words + 32'($countones(fill_valid & fill_ready));
     dones <= dones + 32'(wr_req.done);
     across_dones <= across_dones + 32'(wr_req.done && wr_slot[done_seq[0]].across);
+    merged_dones <= merged_dones + 32'(wr_req.done && wr_slot[done_seq[0]].across
+        && wr_slot[done_seq[0]].merged && (wr_slot[done_seq[0]].rows > ROWS_W'(1)));
   end
 
   final begin
     $display("read requests %0d, fill words %0d, write requests %0d, write done %0d",
              rd_requests, words, wr_requests, dones);
-    $display("write requests across banks done %0d", across_dones);
-    if (across_dones == 0) begin
-      $error("no write request across banks was completed");
+    $display("write requests across banks done %0d, of them merged %0d", across_dones,
+             merged_dones);
+    if (merged_dones == 0) begin
+      $error("no merged write request across banks was completed");
     end
   end
 
@@ -847,12 +920,15 @@ module gw_dma_fv
 
   // write engine
   assert property (wr_count_ok);
+  assert property (wr_slots_ok && aw_open_ok && writes_split_ok);
   assert property (wr_req.src_done |-> src_owned);
   assert property (wr_req.done |-> done_owned);
   assert property (ctl.wr_idle |-> wr_idle_ok);
 `ifndef GW_FV_SQUASH
   assert property (aw_take |-> aw_in_request);
   assert property (w_take |-> w_request_ok);
+  assert property (w_take |-> w_strb_ok);
+  assert property (w_take |-> w_bytes_ok);
   assert property (wr_req.done |-> done_after_data);
   assert property (obuf_take |-> obuf_addr_ok);
   assert property (wr_req.src_done |-> src_after_reads);

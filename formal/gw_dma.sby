@@ -23,6 +23,8 @@ write: mode bmc
 write: depth 14
 write_squash: mode bmc
 write_squash: depth 14
+# the strobe and byte checks stop at 12 steps, which still hold the last W beat of a merged
+# request across banks (step 11), because each further step of theirs takes minutes
 write_strobes: mode bmc
 write_strobes: depth 12
 write_bytes: mode bmc

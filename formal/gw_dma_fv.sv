@@ -791,8 +791,8 @@ module gw_dma_fv
   assume property (@(posedge clk) started || !rst_n);
 
   // scenarios that the bounded proofs must reach: a two-row request with a row per burst
-  // whose last word is stored, a write request reported done, and a two-row write request
-  // read from two banks, then reported done
+  // whose last word is stored, a write request reported done, and two-row write requests
+  // across banks read, written to their last W beat, and reported done
   logic [CLIENTS-1:0] two_row_end;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_two_row

@@ -746,6 +746,7 @@ module gw_dma_fv
   assign wr_slots_ok = (32'(wr_outstanding) <= WR_OUTSTANDING);
   assign aw_open_ok = (32'(aw_open) == 32'(wr_accepted) + 32'(axi.wvalid && axi.wlast));
   assign writes_split_ok = (32'(writes) == 32'(aw_open) + 32'(b_owed));
+
   assign aw_in_request = (aw_seq != wr_seq)
       && (32'(aw_beats) + 32'(axi.awlen) + 1 <= 32'(aw_expect));
   assign w_request_ok = (w_seq != wr_seq) && (!w_req_end || axi.wlast);

@@ -419,16 +419,18 @@ Formal proofs
 environment from free inputs. The gw_dma harness proves that every R beat
 belongs to an outstanding burst, that the outstanding counts stay within 16
 reads and 8 writes, that the bursts of a request add up to its beats, that
-WLAST and the strobed byte count match each request, and that no burst crosses
-4 KiB. It also proves that every output buffer read of a write request is at
+WLAST and the strobed byte count match each request, that every W beat
+strobes exactly the byte lanes of its row, and that no burst crosses 4 KiB. It also proves that every output buffer read of a write request is at
 the bank and word of its row and column, so that a request across banks reads
 row i from bank ``src`` + i, and that ``src_done`` comes only after the last
 read of its request has been issued. The gw_csr harness proves that records come in push
 order, one per accepted descriptor, with PENDING plus RECORDS never above
-eight. Each property also runs as a concurrent assertion in a Verilator
+eight. The gw_dma harness also proves that the count of outstanding write
+bursts equals the bursts accepted on AW and not yet answered on B, plus one
+while AWVALID is high, and never exceeds eight. Each property also runs as a concurrent assertion in a Verilator
 simulation of its harness, with the full request sizes of the simulation
-build. The DMA simulation fails when no write request across banks has
-completed.
+build. The DMA simulation fails when no merged write request across banks
+has completed.
 
 In the proofs a read or write request has one or two rows of 1 to 32 bytes, a
 pitch below 32 bytes or equal to the row, and a base either low in memory or
@@ -456,15 +458,23 @@ the plain tasks, so the plain covers hold for them as well.
      - 12 steps
      - as ``read``, with layers squashed at any time
    * - ``gw_dma`` ``write``
-     - 12 steps
+     - 14 steps
      - a write request from acceptance to its done (cover ``write_reach``,
-       step 11), and a two-row request across banks to its ``src_done``
-       (cover ``write_reach``, step 8)
+       step 11), and a two-row request across banks from acceptance to its
+       done, with separate rows (cover ``across_reach``, step 12) and merged
+       (step 13)
    * - ``gw_dma`` ``write_squash``
-     - 13 steps
-     - as ``write``, with layers squashed at any time, and a two-row request
-       across banks from acceptance to its done (cover ``across_reach``,
-       step 12)
+     - 14 steps
+     - as ``write``, with layers squashed at any time
+   * - ``gw_dma`` ``write_strobes``
+     - 12 steps
+     - the strobes of every W beat are the byte lanes of its row, through the
+       last W beat of a merged two-row request across banks (cover
+       ``write_reach``, step 11)
+   * - ``gw_dma`` ``write_bytes``
+     - 12 steps
+     - the strobed bytes of each request add up to its size, with the same
+       cover
    * - ``gw_dma`` ``ar_page``
      - unbounded (PDR)
      - no read burst crosses 4 KiB
@@ -473,6 +483,14 @@ the plain tasks, so the plain covers hold for them as well.
      - gw_dma's count of outstanding read bursts equals the bursts accepted
        on AR and not yet ended by RLAST, plus one while ARVALID is high, never
        exceeds 16, and is zero when ``rd_idle`` is high
+   * - ``gw_dma`` ``write_count``
+     - unbounded (PDR)
+     - the count of outstanding write bursts as above, proved together with
+       three invariants that make it inductive: at most eight bursts
+       outstanding, bursts accepted on AW and not yet ended by WLAST equal
+       the ``accepted`` count of gw_dma_wr_resp plus one while the W register
+       holds a last beat, and bursts accepted on AW equal those still in W
+       plus those awaiting B
    * - ``gw_csr`` ``order``
      - 26 steps
      - two layers pushed, handed over, completed and popped in order (cover
@@ -483,12 +501,11 @@ the plain tasks, so the plain covers hold for them as well.
 
 The bounded tasks do not reach a full queue of outstanding bursts or eight
 queued layers. Those states are reached only by the Verilator runs. The
-checks that follow each request (bursts, bytes, buffer reads and the order of
-``done``) run only in ``write``, whose 12 steps cover every buffer read of a
-request across banks but not its done. A merged request across banks, the
-form that gw_seq issues, is first done at step 13, past the last step of
-``write_squash``, so the proofs reach a whole request across banks only with
-separate rows.
+checks that follow each request (bursts, buffer reads and the order of
+``done``) run in ``write`` to 14 steps, which reach the done of a merged
+request across banks, the form that gw_seq issues. The strobe and byte-count
+checks run in their own tasks to 12 steps, which reach every W beat of such a
+request but not its done.
 
 Mutants
 -------

@@ -111,9 +111,9 @@ at this size, depthwise included, and the 21 four-lane cases in
 `make test`).
 
 The reduced block is still 855,891 cells (`make synth-reduced`), far more than
-the 40,000 cells up to which the flow takes a block whole, because the 36 line
-readers of gw_act_buf (11,468 cells each) do not shrink with the lane count. A
-1×1 beat needs 36 of them at any size. `make pnr` therefore lays out the
+the 40,000 cells up to which the flow takes a block whole, because the line
+readers of gw_act_buf (11,468 cells each) shrink only from 48 to 36 with the
+lane count. A 1×1 beat needs 36 of them at any size. `make pnr` therefore lays out the
 units listed in `syn/units.mk`, smallest first. The flow variant and the design
 name are the unit's name, so every unit has its own results, reports and logs.
 A module with interface ports is laid out through a wrapper with flat ports in
@@ -172,7 +172,7 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Array utilization, 3×3 stride 1, 56×56, 64 → 64 | ≥ 90% | 96.3% | `make perf` (`perf_conv3x3_56x56`) |
 | Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 73.6% | `make perf` (`perf_dw_56x56`) |
 | Array utilization, the same layer into a row-interleaved output | ≥ 80% | 77.4% | `make perf` (`perf_dw_56x56_interleaved`) |
-| Array utilization, the depthwise layer with every read latency at 300 cycles | none, a measurement at the top of the latency range | 69.6% | `make perf` (`perf_dw_56x56_rd300`) |
+| Array utilization, the depthwise layer with every read latency at 300 cycles | ≥ 80%, applied at the top of the latency range | 69.6% | `make perf` (`perf_dw_56x56_rd300`) |
 | Gap, two independent 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_back_to_back`) |
 | Gap, chained 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_chain_56x56`) |
 | Gap, two depthwise 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_dw_back_to_back`) |
@@ -191,20 +191,22 @@ The RTL output of every accuracy layer is compared byte for byte with the
 reference model by the testbench, and the model's output is compared with
 onnxruntime.
 
-Formal proofs (`make formal`) are bounded except two. The DMA read task reaches
-11 steps, enough for a two-row request with a burst per row to be accepted,
-read and stored to its last word (step 10). The write task reaches 12 steps,
-enough for a write request to be accepted, written and reported done (step 11),
-and for every buffer read of a two-row request across output buffer banks (step
-8). The squash variants reach 12 steps for reads and 13 for writes, and the
-write variant reaches a two-row request across banks through to its done (step
-12). The completion-order tasks reach 26 and 20 steps, enough for two layers to
-be pushed, completed and popped in order (step 18). A cover task for each
-scenario fails `make formal` if its depth no longer reaches it. The 4 KiB rule
-for read bursts and the count of outstanding read bursts are proved unbounded.
-The same properties run as concurrent assertions in Verilator simulations of
-the formal harnesses. The test plan lists the request sizes that the proofs
-allow.
+Formal proofs (`make formal`) are bounded except three. The DMA read task
+reaches 11 steps, enough for a two-row request with a burst per row to be
+accepted, read and stored to its last word (step 10). The write task reaches
+14 steps. That is enough for a write request to be accepted, written and
+reported done (step 11), and for a two-row request across output buffer banks
+to be reported done, with separate rows (step 12) and merged (step 13), the
+form gw_seq issues. The checks of W strobes and of each request's strobed byte
+count reach 12 steps, which include the last W beat of a merged request across
+banks (step 11). The squash variants reach 12 steps for reads and 14 for
+writes. The completion-order tasks reach 26 and 20 steps, enough for two
+layers to be pushed, completed and popped in order (step 18). A cover task for
+each scenario fails `make formal` if its depth no longer reaches it. The 4 KiB
+rule for read bursts and the counts of outstanding read and write bursts are
+proved unbounded. The same properties run as concurrent assertions in
+Verilator simulations of the formal harnesses. The test plan lists the
+request sizes that the proofs allow.
 
 `make synth` runs the OpenROAD flow's Yosys step on the full-size design and
 then times the netlist with OpenSTA (`syn/timing.tcl`) at 2,083 ps with the
@@ -286,9 +288,6 @@ yet built, or a weakness found by review. Failing cases are also listed in
 - Layers that write channel slices of one row-interleaved tensor have
   overlapping byte ranges, so the second writes only after the first
   completes. The reader of such a tensor still starts on the row watermarks.
-- A 1×1 layer of width 1 (400 channels of 16 rows) reads each input word
-  about nine times in single-beat bursts, which makes it far slower than its
-  data size suggests. No rule of the specification is broken.
 - `bash .ci/run` takes more than its aim of 30 minutes. The last run took
   37 minutes 5 seconds on this 8-core machine while a synthesis, two layouts
   and `make perf` ran beside it, and an earlier run with nothing else running
@@ -296,36 +295,31 @@ yet built, or a weakness found by review. Failing cases are also listed in
   and its 260 top-level cases are the longest check. A run with the coverage
   build and simulations on all eight cores was slower, so that change was not
   kept.
-- The formal proofs are bounded (11 to 13 steps for the DMA, 20 and 26 for
-  completion order) except the 4 KiB rule and the read burst count. They
-  reach one whole request of each kind and two queued layers, but not a full
-  set of outstanding bursts or a full descriptor queue, which only the
-  Verilator runs reach. The proofs allow requests of at most two rows of 32
-  bytes. PDR on the DMA read and write tasks stayed undecided after 15
-  minutes. PDR and k-induction on R-beat ownership and on the write burst
-  count, with harness and tracking-queue invariants, stayed undecided or
-  failed induction within 10 minutes each. k-induction and PDR on the
-  completion-order harness, with queue-content invariants added, stayed
-  undecided in runs of 5 to 15 minutes.
-- The per-request write checks of the DMA proofs are bounded at 12 steps.
-  These reach every buffer read of a request across output buffer banks but
-  not its done. A merged request across banks, the form gw_seq issues, is
-  first done at step 13, so only separate-row requests across banks are
-  reached whole, in the 13-step squash proof.
+- The formal proofs are bounded (11 to 14 steps for the DMA, 20 and 26 for
+  completion order) except the 4 KiB rule and the read and write burst
+  counts. They reach one whole request of each kind and two queued layers,
+  but not a full set of outstanding bursts or a full descriptor queue, which
+  only the Verilator runs reach. The proofs allow requests of at most two rows
+  of 32 bytes. PDR on the DMA read and write tasks stayed undecided after 15
+  minutes. PDR and k-induction on R-beat ownership, with harness and
+  tracking-queue invariants, stayed undecided or failed induction within 10
+  minutes each. k-induction and PDR on the completion-order harness, with
+  queue-content invariants added, stayed undecided in runs of 5 to 15 minutes.
+- The W strobe and byte-count checks of the DMA proofs are bounded at 12
+  steps. These reach every W beat of a merged request across banks but not its
+  done (step 13), which the other write checks reach at 14 steps. At 14 steps
+  neither check finished within 10 minutes.
 - Two mutants are waived (`dv/mutants/waived.txt`), both reset values that no
   port can observe: the push-check done strobe and the accumulator store's
   tail flag. Two more are proved equivalent (`dv/mutants/equivalent.txt`), one
   with eqy and one, in the adder tree, with Yosys's equiv passes directly,
   because eqy's per-partition SAT did not finish on the 145-row tree within
   eight minutes.
-- Test gaps known from writing the tests: no directed case has a cancelled
-  layer read the output of a failed or aborted producer, because the model
-  reads undefined bytes there, so only the random chain segments cover it.
-  `ERR_STATUS` is checked for the bit of the failing cause, not for the
-  absence of other bits, and `ERR_ADDR` for being the address of some burst
-  that got an error response. The saturation count of a failed or cancelled
-  layer is checked against a bound that assumes no partial accumulator and no
-  write with an error response is counted. The early-push test relies on the
-  design reaching 16 reads and 8 writes outstanding with a later layer's read
-  first, which it did on every seed tried, and fails with a message when it
-  does not.
+- Test gaps known from writing the tests: `ERR_ADDR` is checked exactly only
+  where one burst got an error response, because with several the
+  specification lets it hold any of them. The saturation count of a failed or
+  cancelled layer is checked against a bound that assumes no partial
+  accumulator and no write with an error response is counted. The early-push
+  test relies on the design reaching 16 reads and 8 writes outstanding with a
+  later layer's read first, which it did on every seed tried, and fails with a
+  message when it does not.

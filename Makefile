@@ -21,7 +21,7 @@ UNIT_TESTS :=
 -include formal/formal.mk
 
 .PHONY: all ci lint elab test unit model-test top-test reduced-test soak accuracy perf coverage formal mutants \
-	synth synth-timing pnr pnr-unit synth-reduced gate gate-test gate-reset clean
+	synth synth-timing pnr pnr-unit synth-reduced gate gate-test gate-test-zero gate-reset clean
 
 all: ci
 
@@ -103,11 +103,16 @@ GATE_CASE := reduced_gate_conv3x3
 CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 FAKERAM := dv/gate/gw_gate_fakeram.v dv/gate/fakeram7_256x256.v dv/gate/fakeram7_64x256.v
 
-# The layer test starts every flop at zero, and the start from X is checked by gate-reset.
+# more iverilog arguments, for example a second root module (-s) that dumps a few scopes
+GATE_EXTRA ?=
+
+# The layer test runs from X with the platform's cell models, and again with every flop
+# starting at zero. The run from X does not pass yet (see the README known issues), so the
+# zero start is kept to check the layer itself.
 ZERO_START_MODELS := dv/gate/gw_gate_dff_zero.v dv/gate/DFFHQx4_ASAP7_75t_R.v \
 	$(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_MODELS))
 
-gate: gate-test gate-reset
+gate: gate-test gate-test-zero gate-reset
 
 synth-reduced:
 	$(MAKE) -C syn synth VARIANT=reduced
@@ -115,21 +120,29 @@ synth-reduced:
 $(GATE_NETLIST):
 	$(MAKE) synth-reduced
 
-# one four-lane layer from APB push to the written output, checked against the model
-gate-test: $(GATE_NETLIST)
+$(GATE)/case/case.hex: dv/tests/cases/reduced/$(GATE_CASE).json dv/gate/gate_case.py $(wildcard dv/model/*.py)
 	mkdir -p $(GATE)/case
 	$(PYTHON) dv/model/gen.py dv/tests/cases/reduced/$(GATE_CASE).json $(GATE)/case
 	$(PYTHON) dv/gate/gate_case.py $(GATE)/case/stim.txt $(GATE)/case
-	ulimit -v $(GATE_MEM_KB) && iverilog -g2012 -o $(GATE)/case.vvp -s tb_gate_case \
-	  dv/gate/tb_gate_case.v $(FAKERAM) $< $(ZERO_START_MODELS)
-	ulimit -v $(GATE_MEM_KB) && vvp -n $(GATE)/case.vvp +case=$(GATE)/case | tee $(GATE)/case.log
-	grep -q '^TEST PASSED' $(GATE)/case.log
+
+# one four-lane layer from APB push to the written output, checked against the model
+gate-test: $(GATE_NETLIST) $(GATE)/case/case.hex
+	ulimit -v $(GATE_MEM_KB) && iverilog -g2012 -o $(GATE)/case_x.vvp -s tb_gate_case \
+	  dv/gate/tb_gate_case.v $(FAKERAM) $< $(CELL_MODELS) $(GATE_EXTRA)
+	ulimit -v $(GATE_MEM_KB) && vvp -n $(GATE)/case_x.vvp +case=$(GATE)/case | tee $(GATE)/case_x.log
+	grep -q '^TEST PASSED' $(GATE)/case_x.log
+
+gate-test-zero: $(GATE_NETLIST) $(GATE)/case/case.hex
+	ulimit -v $(GATE_MEM_KB) && iverilog -g2012 -o $(GATE)/case_zero.vvp -s tb_gate_case \
+	  dv/gate/tb_gate_case.v $(FAKERAM) $< $(ZERO_START_MODELS) $(GATE_EXTRA)
+	ulimit -v $(GATE_MEM_KB) && vvp -n $(GATE)/case_zero.vvp +case=$(GATE)/case | tee $(GATE)/case_zero.log
+	grep -q '^TEST PASSED' $(GATE)/case_zero.log
 
 # every flop and macro starting unknown
 gate-reset: $(GATE_NETLIST)
 	mkdir -p $(GATE)
 	ulimit -v $(GATE_MEM_KB) && iverilog -g2012 -o $(GATE)/reset_x.vvp -s tb_reset_x \
-	  dv/gate/tb_reset_x.v $(FAKERAM) $< $(CELL_MODELS)
+	  dv/gate/tb_reset_x.v $(FAKERAM) $< $(CELL_MODELS) $(GATE_EXTRA)
 	ulimit -v $(GATE_MEM_KB) && vvp -n $(GATE)/reset_x.vvp | tee $(GATE)/reset_x.log
 	grep -q '^TEST PASSED' $(GATE)/reset_x.log
 

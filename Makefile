@@ -61,10 +61,13 @@ REDUCED_ARGS := --cases dv/tests/cases/reduced $(addprefix --define ,$(REDUCED_D
 reduced-test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(REDUCED_ARGS) 'reduced_*'
 
-# random runs on more seeds, outside CI
+# random runs on more seeds, outside CI, at full size or with SOAK_CONFIG=reduced
 SOAK_SEEDS ?= 200
+SOAK_BASE ?= 1000
+SOAK_CONFIG ?= full
+SOAK_ARGS := --soak $(SOAK_SEEDS) --soak-base $(SOAK_BASE) $(if $(filter reduced,$(SOAK_CONFIG)),$(REDUCED_ARGS))
 soak:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --soak $(SOAK_SEEDS) 'rand_*'
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(SOAK_ARGS) 'rand_*'
 
 accuracy:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --accuracy 'accuracy/*'

@@ -68,7 +68,7 @@ def random_case(seed, layers=RANDOM_LAYERS):
     return Case(name=f"rand_s{seed}", seed=seed, layers=layers)
 
 
-def load_cases(include_accuracy, soak=0, layers=RANDOM_LAYERS):
+def load_cases(include_accuracy, soak=0, layers=RANDOM_LAYERS, soak_base=SOAK_FIRST_SEED):
     cases = []
     paths = sorted(CASES.glob("*.json"))
     if include_accuracy:
@@ -91,7 +91,8 @@ def load_cases(include_accuracy, soak=0, layers=RANDOM_LAYERS):
     for test, seeds in DIRECTED.items():
         for seed in seeds:
             cases.append(Case(name=f"dir_{test}_s{seed}", seed=seed, directed=test))
-    seeds = RANDOM_SEEDS + list(range(SOAK_FIRST_SEED, SOAK_FIRST_SEED + soak))
+    # a soak replaces the seeds of make test
+    seeds = list(range(soak_base, soak_base + soak)) if soak else RANDOM_SEEDS
     cases += [random_case(seed, layers) for seed in seeds]
     return cases
 
@@ -415,7 +416,9 @@ def main():
                         help="Verilog define for the build, which then goes to its own folder")
     parser.add_argument("--cases", help="case folder to use instead of dv/tests/cases")
     parser.add_argument("--soak", type=int, default=0, metavar="N",
-                        help=f"add N random seeds from {SOAK_FIRST_SEED}")
+                        help="run N random seeds from --soak-base instead of the fixed ones")
+    parser.add_argument("--soak-base", type=int, default=SOAK_FIRST_SEED, metavar="SEED",
+                        help="first seed of --soak")
     parser.add_argument("--layers", type=int, default=RANDOM_LAYERS,
                         help="layers drawn per random seed")
     args = parser.parse_args()
@@ -428,7 +431,7 @@ def main():
         args.design = (args.design or DESIGN_LISTS) + [f"+define+{name}" for name in args.define]
         digest = zlib.crc32(" ".join(args.define).encode())
         build_dir = build_dir.with_name(f"{build_dir.name}_{digest:08x}")
-    cases = [] if args.stim else load_cases(args.accuracy, args.soak, args.layers)
+    cases = [] if args.stim else load_cases(args.accuracy, args.soak, args.layers, args.soak_base)
     known_names = {case.name for case in cases}
     for pattern in args.patterns:
         match = re.fullmatch(r"rand_s(\d+)", pattern)
@@ -483,11 +486,12 @@ def main():
     for result in results:
         detail = result.reason or " ".join(f"{name}={value}" for name, value in result.perf)
         print(f"{result.case.name:{width}}  {result.status:6}  {result.seconds:7.0f}  {detail}")
+    rerun_options = "".join(f"--define {name} " for name in args.define)
     for result in results:
         if result.status in ("FAIL", "XFAIL") and result.case.layers:
             print(f"rerun {result.case.name} (seed {result.case.seed}): "
                   f"{sys.executable} dv/run_tests.py --layers {result.case.layers} "
-                  f"{result.case.name}")
+                  f"{rerun_options}{result.case.name}")
     passed = sum(r.status in ("PASS", "XPASS") for r in results)
     failed = sum(r.status == "FAIL" for r in results)
     xfailed = sum(r.status == "XFAIL" for r in results)

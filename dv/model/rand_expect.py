@@ -126,6 +126,7 @@ class Expectation:
         self.results = []
         self.records = []
         self.cycles = 0
+        self.lanes = model.GROUP_LANES
         self.counts = {
             "layers": 0,
             "refused": 0,
@@ -210,7 +211,9 @@ class Expectation:
             if not tokens:
                 continue
             head = tokens[0]
-            if head == "#" and len(tokens) > 2 and tokens[1] == "segment":
+            if head == "#" and len(tokens) == 3 and tokens[1] == "lanes":
+                self.lanes = int(tokens[2])
+            elif head == "#" and len(tokens) > 2 and tokens[1] == "segment":
                 if not tokens[2].isdigit():
                     raise ValueError(f"drawing failed: {line}")
                 segment = Segment(int(tokens[2]))
@@ -220,7 +223,9 @@ class Expectation:
                 self.header.append(line)
             elif head == "desc":
                 self.actions.append(line)
-                desc = model.Descriptor.from_words([int(word, 16) for word in tokens[1:]])
+                desc = model.Descriptor.from_words(
+                    [int(word, 16) for word in tokens[1:]], lanes=self.lanes
+                )
                 self.counts["layers"] += 1
                 malformed = model.check_push(desc)
                 code = model.check_push(desc, err_status=err_status, slots_taken=slots)

@@ -1,3 +1,10 @@
+// lanes of the build, which is the size of an output-channel group
+`ifdef GW_LANES
+localparam int TbLanes = `GW_LANES;
+`else
+localparam int TbLanes = 16;
+`endif
+
 typedef enum int {
   PROFILE_SMALL,
   PROFILE_WIDE,
@@ -96,7 +103,7 @@ class gw_tb_rand_layer;
     height inside {[1 : 512]};
     channels inside {[1 : 1024]};
     groups inside {[1 : 64]};
-    kernel == 2 -> 16 * groups >= channels && 16 * groups < channels + 16;
+    kernel == 2 -> TbLanes * groups >= channels && TbLanes * groups < channels + TbLanes;
     profile inside {[PROFILE_SMALL : PROFILE_BURST]};
     fixed_width == 0 -> profile dist {
       PROFILE_SMALL := 12,
@@ -163,7 +170,7 @@ class gw_tb_rand_layer;
       kernel != 2 -> groups <= 2;
     }
     fixed_channels == 0 && profile == PROFILE_GROUPS -> {
-      kernel == 2 -> channels >= 17;
+      kernel == 2 -> channels > TbLanes;
       kernel != 2 -> channels <= 6;
       kernel != 2 -> groups dist {[2 : 63] :/ 6, 64 := 3};
       kernel != 2 -> groups >= 2;
@@ -222,7 +229,7 @@ class gw_tb_rand_layer;
       weight_pattern = 3;
       input_pattern = 2;
     end
-    out_channels = kernel == 2 ? channels : 16 * groups;
+    out_channels = kernel == 2 ? channels : TbLanes * groups;
     conv_height = (height + pad_top + pad_bottom - size) / stride + 1;
     conv_width = (width + pad_left + pad_right - size) / stride + 1;
     out_height = pool ? conv_height / 2 : conv_height;
@@ -232,7 +239,7 @@ class gw_tb_rand_layer;
       1: chunks = (channels + 35) / 36;
       default: chunks = 1;
     endcase
-    block_bytes = kernel == 2 ? 288 : 1152;
+    block_bytes = kernel == 2 ? TbLanes * 18 : TbLanes * 72;
     in_row_pitch = 0;
     out_row_pitch = 0;
     if (produced_input) return;
@@ -265,7 +272,7 @@ class gw_tb_rand_layer;
   // array beats and memory words, a bound on simulation time
   function longint work();
     longint pixels = longint'(conv_height) * conv_width;
-    longint beats = kernel == 2 ? (pixels + 3) / 4 * ((channels + 15) / 16) :
+    longint beats = kernel == 2 ? (pixels + 3) / 4 * ((channels + TbLanes - 1) / TbLanes) :
         pixels * chunks * groups;
     return beats + (in_bytes() + wgt_bytes() + out_bytes()) / 16;
   endfunction
@@ -280,11 +287,11 @@ class gw_tb_rand_layer;
   endfunction
 
   function longint wgt_bytes();
-    return longint'((out_channels + 15) / 16) * chunks * block_bytes;
+    return longint'((out_channels + TbLanes - 1) / TbLanes) * chunks * block_bytes;
   endfunction
 
   function longint param_bytes();
-    return longint'((out_channels + 15) / 16) * 256;
+    return longint'((out_channels + TbLanes - 1) / TbLanes) * TbLanes * 16;
   endfunction
 
   function void pack();
@@ -323,7 +330,9 @@ class gw_tb_rand_layer;
           default: words[9][26:16] = rng.coin() ? 11'd0 : 11'(rng.range(1025, 2047));
         endcase
       end
-      5: words[9][26:16] = words[10][1:0] == 2 ? words[9][10:0] + 11'd1 : words[9][26:16] + 11'd8;
+      5:
+      words[9][26:16] = words[10][1:0] == 2 ? words[9][10:0] + 11'd1 :
+          words[9][26:16] + 11'(TbLanes / 2);
       6: begin
         words[10][1:0] = 2'd1;
         words[10][8+rng.range(0, 3)] = 1'b1;

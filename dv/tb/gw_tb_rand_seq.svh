@@ -180,13 +180,13 @@ class gw_tb_rand_seq;
   function bit zero_code(gw_tb_rand_layer layer, int group, int chunk, int index);
     int slot = (index / 9) % 4;
     int tap = index % 9;
-    if (layer.kernel == 2) return 16 * group + index / 9 >= layer.channels;
+    if (layer.kernel == 2) return TbLanes * group + index / 9 >= layer.channels;
     if (layer.kernel == 0) return 4 * chunk + slot >= layer.channels;
     return 36 * chunk + 9 * slot + tap >= layer.channels;
   endfunction
 
   function void fill_weights(gw_tb_rand_layer layer);
-    int groups = (layer.out_channels + 15) / 16;
+    int groups = (layer.out_channels + TbLanes - 1) / TbLanes;
     int codes = layer.block_bytes / 2;
     int bad = layer.fault == 1 ? rng.range(0, groups * layer.chunks * codes - 1) : -1;
     for (int group = 0; group < groups; group++)
@@ -301,7 +301,7 @@ class gw_tb_rand_seq;
   endfunction
 
   function void fill_params(gw_tb_rand_layer layer);
-    int records = 16 * ((layer.out_channels + 15) / 16);
+    int records = TbLanes * ((layer.out_channels + TbLanes - 1) / TbLanes);
     int bad = layer.fault == 2 ? rng.range(0, layer.out_channels - 1) : -1;
     for (int c = 0; c < records; c++) begin
       bit [7:0] record[16];
@@ -595,6 +595,7 @@ class gw_tb_rand_seq;
   function void draw(int layer_target);
     int latency = rng.range(0, 2);
     lines.push_back($sformatf("seed %0d", seed));
+    lines.push_back($sformatf("# lanes %0d", TbLanes));
     case (latency)
       0: lines.push_back("rd_latency 1 40");
       1: lines.push_back("rd_latency 20 120");

@@ -17,7 +17,8 @@ typedef enum int {
 typedef enum int {
   LAYOUT_DENSE,
   LAYOUT_PITCHED,
-  LAYOUT_INTERLEAVED
+  LAYOUT_INTERLEAVED,
+  LAYOUT_OVERLAPPED
 } gw_tb_layout_e;
 
 // descriptor fields are solved here, payloads are filled by the sequence
@@ -42,6 +43,7 @@ class gw_tb_rand_layer;
   rand int param_pattern;
   rand int clamp_style;
   rand int input_pattern;
+  rand int odd_shape;
 
   // shape fixed by a producer, zero when free
   int fixed_width;
@@ -140,8 +142,10 @@ class gw_tb_rand_layer;
       height <= 5;
     }
     fixed_width == 0 && profile == PROFILE_TALL -> {
-      width inside {[8 : 40]};
-      height inside {[16 : 72]};
+      height dist {[16 : 72] :/ 6, [73 : 511] :/ 2, 512 := 2};
+      height >= 16;
+      height <= 72 -> width inside {[8 : 40]};
+      height > 72 -> width <= 6;
     }
     // two output rows of a slot fill 64 words from a page-aligned base
     fixed_width == 0 && profile == PROFILE_BURST -> {
@@ -185,6 +189,17 @@ class gw_tb_rand_layer;
     }
   }
 
+  // odd maps under stride 2 with right padding, and odd convolution outputs under pooling
+  constraint odd_c {
+    odd_shape inside {[0 : 1]};
+    odd_shape dist {0 := 1, 1 := 1};
+    fixed_width == 0 && odd_shape == 1 && stride == 2 -> width % 2 == 1 && height % 2 == 1;
+    fixed_width == 0 && odd_shape == 1 && stride == 2 && kernel != 1 && pad_kind != 0 ->
+        pad_right == 1;
+    fixed_width == 0 && odd_shape == 1 && stride == 1 && pool == 1 ->
+        (width + pad_left + pad_right) % 2 == 1 && (height + pad_top + pad_bottom) % 2 == 1;
+  }
+
   constraint fixed_c {
     fixed_width != 0 -> width == fixed_width && height == fixed_height;
     fixed_channels != 0 -> channels == fixed_channels;
@@ -197,9 +212,14 @@ class gw_tb_rand_layer;
   }
 
   constraint layout_c {
-    in_layout inside {[LAYOUT_DENSE : LAYOUT_INTERLEAVED]};
+    in_layout inside {[LAYOUT_DENSE : LAYOUT_OVERLAPPED]};
     out_layout inside {[LAYOUT_DENSE : LAYOUT_INTERLEAVED]};
-    in_layout dist {LAYOUT_DENSE := 4, LAYOUT_PITCHED := 4, LAYOUT_INTERLEAVED := 2};
+    in_layout dist {
+      LAYOUT_DENSE := 4,
+      LAYOUT_PITCHED := 4,
+      LAYOUT_INTERLEAVED := 2,
+      LAYOUT_OVERLAPPED := 1
+    };
     profile != PROFILE_BURST -> out_layout dist {LAYOUT_DENSE := 4, LAYOUT_PITCHED := 4, LAYOUT_INTERLEAVED := 2};
     profile == PROFILE_BURST -> out_layout == LAYOUT_DENSE;
   }
@@ -257,6 +277,11 @@ class gw_tb_rand_layer;
       LAYOUT_PITCHED: begin
         row_pitch = 32'(columns + extra);
         ch_pitch = row_pitch * 32'(rows) + 32'(rng.percent(50) ? 0 : rng.range(1, 100));
+      end
+      // pitches below the row length, down to zero, are legal for an input and share bytes
+      LAYOUT_OVERLAPPED: begin
+        row_pitch = 32'(rng.percent(40) ? 0 : rng.range(1, columns));
+        ch_pitch = 32'(rng.percent(40) ? 0 : rng.range(1, columns * rows));
       end
       default: begin
         ch_pitch = 32'(columns + (rng.coin() ? 0 : extra));

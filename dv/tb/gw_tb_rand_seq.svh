@@ -41,7 +41,9 @@ class gw_tb_rand_segment;
     kind == SEG_CLEAN -> count inside {[1 : 5]};
     kind == SEG_QUEUE_FULL -> count inside {[9 : 11]};
     kind inside {SEG_CHAIN, SEG_CHAIN_ERROR, SEG_CHAIN_ABORT, SEG_CHAIN_RESET} ->
-        count inside {[2 : 3]};
+        count inside {[2 : 3], [8 : 10]};
+    kind inside {SEG_CHAIN, SEG_CHAIN_ERROR, SEG_CHAIN_ABORT, SEG_CHAIN_RESET} ->
+        count dist {[2 : 3] :/ 6, [8 : 10] :/ 1};
     kind inside {SEG_ERROR, SEG_ABORT, SEG_RESET} -> count inside {[1 : 4]};
     kind == SEG_IDLE_ABORT -> count == 1;
   }
@@ -72,6 +74,7 @@ endclass
 class gw_tb_rand_seq;
   localparam longint WorkLimit = 24000;
   localparam longint QueueWorkLimit = 1500;
+  localparam longint LongChainWorkLimit = 3000;
 
   gw_tb_rng rng;
   gw_tb_rand_segment segment;
@@ -91,6 +94,7 @@ class gw_tb_rand_seq;
   int fault_kind;
   int later_position = -1;
   int later_kind;
+  longint chain_limit = WorkLimit;
 
   function new(int run_seed);
     seed = run_seed;
@@ -382,7 +386,7 @@ class gw_tb_rand_seq;
     layer.in_base = base;
     layer.in_row_pitch = row_pitch;
     layer.in_ch_pitch = ch_pitch;
-    if (!solve_fields(layer)) return null;
+    if (!solve_fields(layer, chain_limit)) return null;
     place(layer);
     chain_layer(layer);
     return layer;
@@ -402,7 +406,7 @@ class gw_tb_rand_seq;
 
   function gw_tb_rand_layer chain_start();
     gw_tb_rand_layer layer = new_layer();
-    if (!solve_fields(layer)) begin
+    if (!solve_fields(layer, chain_limit)) begin
       notes.push_back("layer not solved");
       return null;
     end
@@ -424,8 +428,10 @@ class gw_tb_rand_seq;
     gw_tb_rand_layer second;
     gw_tb_rand_layer reader;
     chain_layers.delete();
+    // a chain of eight or more layers fills every queue slot, so its layers are kept short
+    chain_limit = chain_length() > 3 ? LongChainWorkLimit : WorkLimit;
     case (segment.chain)
-      // exact chain of two or three layers
+      // exact chain of two or three layers, or of eight to ten
       0: begin
         producer = chain_start();
         for (int i = 1; i < segment.count && producer != null; i++)
@@ -520,23 +526,66 @@ class gw_tb_rand_seq;
     return 0;
   endfunction
 
+  // the last input row or column that some written output reads
+  function int last_input(int outputs, int pad, int size, int stride, int kernel_size);
+    int position = stride * (outputs - 1) - pad + kernel_size - 1;
+    return position < size - 1 ? position : size - 1;
+  endfunction
+
+  // an error byte at the first or the last byte of the tensor in half of the cases
   function void error_range(gw_tb_rand_layer layer, int kind);
     bit [31:0] address;
     string response = rng.coin() ? "slverr" : "decerr";
     string direction = "read";
     int rows = layer.pool ? 2 * layer.out_height : layer.out_height;
     int columns = layer.pool ? 2 * layer.out_width : layer.out_width;
+    int place = rng.range(0, 3);
     case (kind)
-      2: address = layer.in_base + 32'(rng.range(0, layer.channels - 1)) * layer.in_ch_pitch +
-          32'(used_input(rows, layer.pad_top, layer.height, layer.stride, layer.kernel_size())) *
-          layer.in_row_pitch +
-          32'(used_input(columns, layer.pad_left, layer.width, layer.stride, layer.kernel_size()));
-      3: address = layer.wgt_base + 32'(rng.range(0, int'(layer.wgt_bytes()) - 1));
-      4: address = layer.param_base + 32'(rng.range(0, int'(layer.param_bytes()) - 1));
+      2: begin
+        int channel = rng.range(0, layer.channels - 1);
+        int row = used_input(rows, layer.pad_top, layer.height, layer.stride, layer.kernel_size());
+        int column = used_input(columns, layer.pad_left, layer.width, layer.stride,
+                                layer.kernel_size());
+        if (place == 0) begin
+          channel = 0;
+          row = 0;
+          column = 0;
+        end else if (place == 1) begin
+          channel = layer.channels - 1;
+          row = last_input(rows, layer.pad_top, layer.height, layer.stride, layer.kernel_size());
+          column = last_input(columns, layer.pad_left, layer.width, layer.stride,
+                              layer.kernel_size());
+        end
+        address = layer.in_base + 32'(channel) * layer.in_ch_pitch +
+            32'(row) * layer.in_row_pitch + 32'(column);
+      end
+      3: begin
+        int offset = rng.range(0, int'(layer.wgt_bytes()) - 1);
+        if (place == 0) offset = 0;
+        else if (place == 1) offset = int'(layer.wgt_bytes()) - 1;
+        address = layer.wgt_base + 32'(offset);
+      end
+      4: begin
+        int offset = rng.range(0, int'(layer.param_bytes()) - 1);
+        if (place == 0) offset = 0;
+        else if (place == 1) offset = int'(layer.param_bytes()) - 1;
+        address = layer.param_base + 32'(offset);
+      end
       default: begin
-        address = layer.out_base + 32'(rng.range(0, layer.out_channels - 1)) * layer.out_ch_pitch +
-            32'(rng.range(0, layer.out_height - 1)) * layer.out_row_pitch +
-            32'(rng.range(0, layer.out_width - 1));
+        int channel = rng.range(0, layer.out_channels - 1);
+        int row = rng.range(0, layer.out_height - 1);
+        int column = rng.range(0, layer.out_width - 1);
+        if (place == 0) begin
+          channel = 0;
+          row = 0;
+          column = 0;
+        end else if (place == 1) begin
+          channel = layer.out_channels - 1;
+          row = layer.out_height - 1;
+          column = layer.out_width - 1;
+        end
+        address = layer.out_base + 32'(channel) * layer.out_ch_pitch +
+            32'(row) * layer.out_row_pitch + 32'(column);
         direction = "write";
       end
     endcase

@@ -17,6 +17,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import gw_model as model  # noqa: E402
 
 LINE_BYTES = 256
+IN_BURST_WAIT = 200_000
 
 SEG_CLEAN = 0
 SEG_QUEUE_FULL = 1
@@ -126,6 +127,7 @@ class Expectation:
         self.results = []
         self.records = []
         self.cycles = 0
+        self.fallback_cycles = 0
         self.lanes = model.GROUP_LANES
         self.counts = {
             "layers": 0,
@@ -246,6 +248,9 @@ class Expectation:
             elif head in ("abort_at", "abort_in_burst"):
                 self.actions.append(line)
                 self.cycles += int(tokens[1])
+                if head == "abort_in_burst":
+                    # without a write burst of two or more beats the testbench waits this long
+                    self.fallback_cycles += IN_BURST_WAIT
                 if segment.accepted:
                     segment.abort = True
                 else:
@@ -269,7 +274,7 @@ class Expectation:
         self.finish_segment(segment)
 
     def lines(self):
-        timeout = 100_000 + 10 * self.cycles
+        timeout = 100_000 + 10 * self.cycles + self.fallback_cycles
         lines = list(self.header)
         lines.append(f"timeout {timeout}")
         lines.append(

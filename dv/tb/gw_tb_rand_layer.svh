@@ -142,7 +142,7 @@ class gw_tb_rand_layer;
       height <= 5;
     }
     fixed_width == 0 && profile == PROFILE_TALL -> {
-      height dist {[16 : 72] :/ 6, [73 : 511] :/ 2, 512 := 2};
+      height dist {[16 : 72] :/ 8, [73 : 511] :/ 1, 512 := 1};
       height >= 16;
       height <= 72 -> width inside {[8 : 40]};
       height > 72 -> width <= 6;
@@ -193,11 +193,11 @@ class gw_tb_rand_layer;
   constraint odd_c {
     odd_shape inside {[0 : 1]};
     odd_shape dist {0 := 1, 1 := 1};
-    fixed_width == 0 && odd_shape == 1 && stride == 2 -> width % 2 == 1 && height % 2 == 1;
+    fixed_width == 0 && odd_shape == 1 && stride == 2 -> (width & 1) == 1 && (height & 1) == 1;
     fixed_width == 0 && odd_shape == 1 && stride == 2 && kernel != 1 && pad_kind != 0 ->
         pad_right == 1;
     fixed_width == 0 && odd_shape == 1 && stride == 1 && pool == 1 ->
-        (width + pad_left + pad_right) % 2 == 1 && (height + pad_top + pad_bottom) % 2 == 1;
+        ((width + pad_left + pad_right) & 1) == 1 && ((height + pad_top + pad_bottom) & 1) == 1;
   }
 
   constraint fixed_c {

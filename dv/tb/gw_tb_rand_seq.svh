@@ -83,6 +83,7 @@ class gw_tb_rand_seq;
   string notes[$];
   bit [7:0] image[bit [31:0]];
   bit [31:0] next_free = 32'h2000_0000;
+  bit [32:0] top_free = 33'h1_0000_0000;
   int layer_count;
   int refused_count;
   int segment_count[int];
@@ -106,6 +107,13 @@ class gw_tb_rand_seq;
   // allocation keeps 48 bytes between tensors so that no two share a 16-byte word
   function bit [31:0] allocate(longint size, bit page_aligned = 0);
     bit [31:0] base = next_free + 32'd48;
+    // a few tensors are placed downwards from the top, the first ending on byte 0xFFFF_FFFF
+    if (!page_aligned && rng.percent(4)) begin
+      top_free -= 33'(size);
+      base = 32'(top_free);
+      top_free -= 33'd48;
+      return base;
+    end
     if (page_aligned) base = (base + 32'hfff) & ~32'hfff;
     else begin
       case (rng.range(0, 9))

@@ -176,10 +176,10 @@ table names only the cases that aim at a feature.
        channel pitches below the row length and down to zero, maps of 73 to
        512 rows, odd maps under stride 2 with right padding, odd convolution
        outputs under pooling, chains of eight to ten layers that fill every
-       queue slot, tensors placed downwards from the top of the address
-       space, the first ending on byte 0xFFFF_FFFF, and error bytes at the
-       first and the last byte of an input, weight blob, parameter table or
-       output
+       queue slot (eight before a reset), tensors placed downwards from the
+       top of the address space, the first ending on byte 0xFFFF_FFFF, and
+       error bytes at the first and the last byte of an input, weight blob,
+       parameter table or output
      - ``rand_s1`` to ``rand_s64``, ``make soak``
    * - The random layers and sequences on the reduced build of four lanes
      - ``make soak SOAK_CONFIG=reduced``, not part of CI

@@ -42,9 +42,10 @@ class gw_tb_rand_segment;
     kind == SEG_QUEUE_FULL -> count inside {[9 : 11]};
     kind inside {SEG_CHAIN, SEG_CHAIN_ERROR, SEG_CHAIN_ABORT, SEG_CHAIN_RESET} ->
         count inside {[2 : 3], [8 : 10]};
-    kind inside {SEG_CHAIN, SEG_CHAIN_ERROR, SEG_CHAIN_ABORT, SEG_CHAIN_RESET} ->
+    kind inside {SEG_CHAIN, SEG_CHAIN_ERROR, SEG_CHAIN_ABORT} ->
         count dist {[2 : 3] :/ 6, [8 : 10] :/ 1};
     // the testbench drops the records of a reset segment, so none may be popped for a push
+    kind == SEG_CHAIN_RESET -> count dist {[2 : 3] :/ 6, 8 := 1};
     kind == SEG_CHAIN_RESET -> count <= 8;
     kind inside {SEG_ERROR, SEG_ABORT, SEG_RESET} -> count inside {[1 : 4]};
     kind == SEG_IDLE_ABORT -> count == 1;

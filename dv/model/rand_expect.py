@@ -17,6 +17,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import gw_model as model  # noqa: E402
 
 LINE_BYTES = 256
+IN_BURST_WAIT = 200_000
 
 SEG_CLEAN = 0
 SEG_QUEUE_FULL = 1
@@ -126,6 +127,8 @@ class Expectation:
         self.results = []
         self.records = []
         self.cycles = 0
+        self.fallback_cycles = 0
+        self.lanes = model.GROUP_LANES
         self.counts = {
             "layers": 0,
             "refused": 0,
@@ -210,7 +213,9 @@ class Expectation:
             if not tokens:
                 continue
             head = tokens[0]
-            if head == "#" and len(tokens) > 2 and tokens[1] == "segment":
+            if head == "#" and len(tokens) == 3 and tokens[1] == "lanes":
+                self.lanes = int(tokens[2])
+            elif head == "#" and len(tokens) > 2 and tokens[1] == "segment":
                 if not tokens[2].isdigit():
                     raise ValueError(f"drawing failed: {line}")
                 segment = Segment(int(tokens[2]))
@@ -220,7 +225,9 @@ class Expectation:
                 self.header.append(line)
             elif head == "desc":
                 self.actions.append(line)
-                desc = model.Descriptor.from_words([int(word, 16) for word in tokens[1:]])
+                desc = model.Descriptor.from_words(
+                    [int(word, 16) for word in tokens[1:]], lanes=self.lanes
+                )
                 self.counts["layers"] += 1
                 malformed = model.check_push(desc)
                 code = model.check_push(desc, err_status=err_status, slots_taken=slots)
@@ -241,6 +248,9 @@ class Expectation:
             elif head in ("abort_at", "abort_in_burst"):
                 self.actions.append(line)
                 self.cycles += int(tokens[1])
+                if head == "abort_in_burst":
+                    # without a write burst of two or more beats the testbench waits this long
+                    self.fallback_cycles += IN_BURST_WAIT
                 if segment.accepted:
                     segment.abort = True
                 else:
@@ -264,7 +274,7 @@ class Expectation:
         self.finish_segment(segment)
 
     def lines(self):
-        timeout = 100_000 + 10 * self.cycles
+        timeout = 100_000 + 10 * self.cycles + self.fallback_cycles
         lines = list(self.header)
         lines.append(f"timeout {timeout}")
         lines.append(

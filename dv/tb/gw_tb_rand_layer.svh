@@ -1,3 +1,10 @@
+// lanes of the build, which is the size of an output-channel group
+`ifdef GW_LANES
+localparam int TbLanes = `GW_LANES;
+`else
+localparam int TbLanes = 16;
+`endif
+
 typedef enum int {
   PROFILE_SMALL,
   PROFILE_WIDE,
@@ -10,7 +17,8 @@ typedef enum int {
 typedef enum int {
   LAYOUT_DENSE,
   LAYOUT_PITCHED,
-  LAYOUT_INTERLEAVED
+  LAYOUT_INTERLEAVED,
+  LAYOUT_OVERLAPPED
 } gw_tb_layout_e;
 
 // descriptor fields are solved here, payloads are filled by the sequence
@@ -35,6 +43,7 @@ class gw_tb_rand_layer;
   rand int param_pattern;
   rand int clamp_style;
   rand int input_pattern;
+  rand int odd_shape;
 
   // shape fixed by a producer, zero when free
   int fixed_width;
@@ -96,7 +105,7 @@ class gw_tb_rand_layer;
     height inside {[1 : 512]};
     channels inside {[1 : 1024]};
     groups inside {[1 : 64]};
-    kernel == 2 -> 16 * groups >= channels && 16 * groups < channels + 16;
+    kernel == 2 -> TbLanes * groups >= channels && TbLanes * groups < channels + TbLanes;
     profile inside {[PROFILE_SMALL : PROFILE_BURST]};
     fixed_width == 0 -> profile dist {
       PROFILE_SMALL := 12,
@@ -133,8 +142,10 @@ class gw_tb_rand_layer;
       height <= 5;
     }
     fixed_width == 0 && profile == PROFILE_TALL -> {
-      width inside {[8 : 40]};
-      height inside {[16 : 72]};
+      height dist {[16 : 72] :/ 8, [73 : 511] :/ 1, 512 := 1};
+      height >= 16;
+      height <= 72 -> width inside {[8 : 40]};
+      height > 72 -> width <= 6;
     }
     // two output rows of a slot fill 64 words from a page-aligned base
     fixed_width == 0 && profile == PROFILE_BURST -> {
@@ -163,7 +174,7 @@ class gw_tb_rand_layer;
       kernel != 2 -> groups <= 2;
     }
     fixed_channels == 0 && profile == PROFILE_GROUPS -> {
-      kernel == 2 -> channels >= 17;
+      kernel == 2 -> channels > TbLanes;
       kernel != 2 -> channels <= 6;
       kernel != 2 -> groups dist {[2 : 63] :/ 6, 64 := 3};
       kernel != 2 -> groups >= 2;
@@ -178,6 +189,17 @@ class gw_tb_rand_layer;
     }
   }
 
+  // odd maps under stride 2 with right padding, and odd convolution outputs under pooling
+  constraint odd_c {
+    odd_shape inside {[0 : 1]};
+    odd_shape dist {0 := 1, 1 := 1};
+    fixed_width == 0 && odd_shape == 1 && stride == 2 -> (width & 1) == 1 && (height & 1) == 1;
+    fixed_width == 0 && odd_shape == 1 && stride == 2 && kernel != 1 && pad_kind != 0 ->
+        pad_right == 1;
+    fixed_width == 0 && odd_shape == 1 && stride == 1 && pool == 1 ->
+        ((width + pad_left + pad_right) & 1) == 1 && ((height + pad_top + pad_bottom) & 1) == 1;
+  }
+
   constraint fixed_c {
     fixed_width != 0 -> width == fixed_width && height == fixed_height;
     fixed_channels != 0 -> channels == fixed_channels;
@@ -190,9 +212,14 @@ class gw_tb_rand_layer;
   }
 
   constraint layout_c {
-    in_layout inside {[LAYOUT_DENSE : LAYOUT_INTERLEAVED]};
+    in_layout inside {[LAYOUT_DENSE : LAYOUT_OVERLAPPED]};
     out_layout inside {[LAYOUT_DENSE : LAYOUT_INTERLEAVED]};
-    in_layout dist {LAYOUT_DENSE := 4, LAYOUT_PITCHED := 4, LAYOUT_INTERLEAVED := 2};
+    in_layout dist {
+      LAYOUT_DENSE := 4,
+      LAYOUT_PITCHED := 4,
+      LAYOUT_INTERLEAVED := 2,
+      LAYOUT_OVERLAPPED := 1
+    };
     profile != PROFILE_BURST -> out_layout dist {LAYOUT_DENSE := 4, LAYOUT_PITCHED := 4, LAYOUT_INTERLEAVED := 2};
     profile == PROFILE_BURST -> out_layout == LAYOUT_DENSE;
   }
@@ -222,7 +249,7 @@ class gw_tb_rand_layer;
       weight_pattern = 3;
       input_pattern = 2;
     end
-    out_channels = kernel == 2 ? channels : 16 * groups;
+    out_channels = kernel == 2 ? channels : TbLanes * groups;
     conv_height = (height + pad_top + pad_bottom - size) / stride + 1;
     conv_width = (width + pad_left + pad_right - size) / stride + 1;
     out_height = pool ? conv_height / 2 : conv_height;
@@ -232,7 +259,7 @@ class gw_tb_rand_layer;
       1: chunks = (channels + 35) / 36;
       default: chunks = 1;
     endcase
-    block_bytes = kernel == 2 ? 288 : 1152;
+    block_bytes = kernel == 2 ? TbLanes * 18 : TbLanes * 72;
     in_row_pitch = 0;
     out_row_pitch = 0;
     if (produced_input) return;
@@ -251,6 +278,11 @@ class gw_tb_rand_layer;
         row_pitch = 32'(columns + extra);
         ch_pitch = row_pitch * 32'(rows) + 32'(rng.percent(50) ? 0 : rng.range(1, 100));
       end
+      // pitches below the row length, down to zero, are legal for an input and share bytes
+      LAYOUT_OVERLAPPED: begin
+        row_pitch = 32'(rng.percent(40) ? 0 : rng.range(1, columns));
+        ch_pitch = 32'(rng.percent(40) ? 0 : rng.range(1, columns * rows));
+      end
       default: begin
         ch_pitch = 32'(columns + (rng.coin() ? 0 : extra));
         row_pitch = ch_pitch * 32'(planes);
@@ -265,7 +297,7 @@ class gw_tb_rand_layer;
   // array beats and memory words, a bound on simulation time
   function longint work();
     longint pixels = longint'(conv_height) * conv_width;
-    longint beats = kernel == 2 ? (pixels + 3) / 4 * ((channels + 15) / 16) :
+    longint beats = kernel == 2 ? (pixels + 3) / 4 * ((channels + TbLanes - 1) / TbLanes) :
         pixels * chunks * groups;
     return beats + (in_bytes() + wgt_bytes() + out_bytes()) / 16;
   endfunction
@@ -280,11 +312,11 @@ class gw_tb_rand_layer;
   endfunction
 
   function longint wgt_bytes();
-    return longint'((out_channels + 15) / 16) * chunks * block_bytes;
+    return longint'((out_channels + TbLanes - 1) / TbLanes) * chunks * block_bytes;
   endfunction
 
   function longint param_bytes();
-    return longint'((out_channels + 15) / 16) * 256;
+    return longint'((out_channels + TbLanes - 1) / TbLanes) * TbLanes * 16;
   endfunction
 
   function void pack();
@@ -323,7 +355,9 @@ class gw_tb_rand_layer;
           default: words[9][26:16] = rng.coin() ? 11'd0 : 11'(rng.range(1025, 2047));
         endcase
       end
-      5: words[9][26:16] = words[10][1:0] == 2 ? words[9][10:0] + 11'd1 : words[9][26:16] + 11'd8;
+      5:
+      words[9][26:16] = words[10][1:0] == 2 ? words[9][10:0] + 11'd1 :
+          words[9][26:16] + 11'(TbLanes / 2);
       6: begin
         words[10][1:0] = 2'd1;
         words[10][8+rng.range(0, 3)] = 1'b1;

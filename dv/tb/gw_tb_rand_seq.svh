@@ -41,7 +41,12 @@ class gw_tb_rand_segment;
     kind == SEG_CLEAN -> count inside {[1 : 5]};
     kind == SEG_QUEUE_FULL -> count inside {[9 : 11]};
     kind inside {SEG_CHAIN, SEG_CHAIN_ERROR, SEG_CHAIN_ABORT, SEG_CHAIN_RESET} ->
-        count inside {[2 : 3]};
+        count inside {[2 : 3], [8 : 10]};
+    kind inside {SEG_CHAIN, SEG_CHAIN_ERROR, SEG_CHAIN_ABORT} ->
+        count dist {[2 : 3] :/ 6, [8 : 10] :/ 1};
+    // the testbench drops the records of a reset segment, so none may be popped for a push
+    kind == SEG_CHAIN_RESET -> count dist {[2 : 3] :/ 6, 8 := 1};
+    kind == SEG_CHAIN_RESET -> count <= 8;
     kind inside {SEG_ERROR, SEG_ABORT, SEG_RESET} -> count inside {[1 : 4]};
     kind == SEG_IDLE_ABORT -> count == 1;
   }
@@ -72,6 +77,7 @@ endclass
 class gw_tb_rand_seq;
   localparam longint WorkLimit = 24000;
   localparam longint QueueWorkLimit = 1500;
+  localparam longint LongChainWorkLimit = 3000;
 
   gw_tb_rng rng;
   gw_tb_rand_segment segment;
@@ -80,6 +86,7 @@ class gw_tb_rand_seq;
   string notes[$];
   bit [7:0] image[bit [31:0]];
   bit [31:0] next_free = 32'h2000_0000;
+  bit [32:0] top_free = 33'h1_0000_0000;
   int layer_count;
   int refused_count;
   int segment_count[int];
@@ -91,6 +98,7 @@ class gw_tb_rand_seq;
   int fault_kind;
   int later_position = -1;
   int later_kind;
+  longint chain_limit = WorkLimit;
 
   function new(int run_seed);
     seed = run_seed;
@@ -102,6 +110,13 @@ class gw_tb_rand_seq;
   // allocation keeps 48 bytes between tensors so that no two share a 16-byte word
   function bit [31:0] allocate(longint size, bit page_aligned = 0);
     bit [31:0] base = next_free + 32'd48;
+    // a few tensors are placed downwards from the top, the first ending on byte 0xFFFF_FFFF
+    if (!page_aligned && rng.percent(4)) begin
+      top_free -= 33'(size);
+      base = 32'(top_free);
+      top_free -= 33'd48;
+      return base;
+    end
     if (page_aligned) base = (base + 32'hfff) & ~32'hfff;
     else begin
       case (rng.range(0, 9))
@@ -180,13 +195,13 @@ class gw_tb_rand_seq;
   function bit zero_code(gw_tb_rand_layer layer, int group, int chunk, int index);
     int slot = (index / 9) % 4;
     int tap = index % 9;
-    if (layer.kernel == 2) return 16 * group + index / 9 >= layer.channels;
+    if (layer.kernel == 2) return TbLanes * group + index / 9 >= layer.channels;
     if (layer.kernel == 0) return 4 * chunk + slot >= layer.channels;
     return 36 * chunk + 9 * slot + tap >= layer.channels;
   endfunction
 
   function void fill_weights(gw_tb_rand_layer layer);
-    int groups = (layer.out_channels + 15) / 16;
+    int groups = (layer.out_channels + TbLanes - 1) / TbLanes;
     int codes = layer.block_bytes / 2;
     int bad = layer.fault == 1 ? rng.range(0, groups * layer.chunks * codes - 1) : -1;
     for (int group = 0; group < groups; group++)
@@ -301,7 +316,7 @@ class gw_tb_rand_seq;
   endfunction
 
   function void fill_params(gw_tb_rand_layer layer);
-    int records = 16 * ((layer.out_channels + 15) / 16);
+    int records = TbLanes * ((layer.out_channels + TbLanes - 1) / TbLanes);
     int bad = layer.fault == 2 ? rng.range(0, layer.out_channels - 1) : -1;
     for (int c = 0; c < records; c++) begin
       bit [7:0] record[16];
@@ -382,7 +397,7 @@ class gw_tb_rand_seq;
     layer.in_base = base;
     layer.in_row_pitch = row_pitch;
     layer.in_ch_pitch = ch_pitch;
-    if (!solve_fields(layer)) return null;
+    if (!solve_fields(layer, chain_limit)) return null;
     place(layer);
     chain_layer(layer);
     return layer;
@@ -402,7 +417,7 @@ class gw_tb_rand_seq;
 
   function gw_tb_rand_layer chain_start();
     gw_tb_rand_layer layer = new_layer();
-    if (!solve_fields(layer)) begin
+    if (!solve_fields(layer, chain_limit)) begin
       notes.push_back("layer not solved");
       return null;
     end
@@ -424,8 +439,10 @@ class gw_tb_rand_seq;
     gw_tb_rand_layer second;
     gw_tb_rand_layer reader;
     chain_layers.delete();
+    // a chain of eight or more layers fills every queue slot, so its layers are kept short
+    chain_limit = chain_length() > 3 ? LongChainWorkLimit : WorkLimit;
     case (segment.chain)
-      // exact chain of two or three layers
+      // exact chain of two or three layers, or of eight to ten
       0: begin
         producer = chain_start();
         for (int i = 1; i < segment.count && producer != null; i++)
@@ -520,23 +537,66 @@ class gw_tb_rand_seq;
     return 0;
   endfunction
 
+  // the last input row or column that some written output reads
+  function int last_input(int outputs, int pad, int size, int stride, int kernel_size);
+    int position = stride * (outputs - 1) - pad + kernel_size - 1;
+    return position < size - 1 ? position : size - 1;
+  endfunction
+
+  // an error byte at the first or the last byte of the tensor in half of the cases
   function void error_range(gw_tb_rand_layer layer, int kind);
     bit [31:0] address;
     string response = rng.coin() ? "slverr" : "decerr";
     string direction = "read";
     int rows = layer.pool ? 2 * layer.out_height : layer.out_height;
     int columns = layer.pool ? 2 * layer.out_width : layer.out_width;
+    int place = rng.range(0, 3);
     case (kind)
-      2: address = layer.in_base + 32'(rng.range(0, layer.channels - 1)) * layer.in_ch_pitch +
-          32'(used_input(rows, layer.pad_top, layer.height, layer.stride, layer.kernel_size())) *
-          layer.in_row_pitch +
-          32'(used_input(columns, layer.pad_left, layer.width, layer.stride, layer.kernel_size()));
-      3: address = layer.wgt_base + 32'(rng.range(0, int'(layer.wgt_bytes()) - 1));
-      4: address = layer.param_base + 32'(rng.range(0, int'(layer.param_bytes()) - 1));
+      2: begin
+        int channel = rng.range(0, layer.channels - 1);
+        int row = used_input(rows, layer.pad_top, layer.height, layer.stride, layer.kernel_size());
+        int column = used_input(columns, layer.pad_left, layer.width, layer.stride,
+                                layer.kernel_size());
+        if (place == 0) begin
+          channel = 0;
+          row = 0;
+          column = 0;
+        end else if (place == 1) begin
+          channel = layer.channels - 1;
+          row = last_input(rows, layer.pad_top, layer.height, layer.stride, layer.kernel_size());
+          column = last_input(columns, layer.pad_left, layer.width, layer.stride,
+                              layer.kernel_size());
+        end
+        address = layer.in_base + 32'(channel) * layer.in_ch_pitch +
+            32'(row) * layer.in_row_pitch + 32'(column);
+      end
+      3: begin
+        int offset = rng.range(0, int'(layer.wgt_bytes()) - 1);
+        if (place == 0) offset = 0;
+        else if (place == 1) offset = int'(layer.wgt_bytes()) - 1;
+        address = layer.wgt_base + 32'(offset);
+      end
+      4: begin
+        int offset = rng.range(0, int'(layer.param_bytes()) - 1);
+        if (place == 0) offset = 0;
+        else if (place == 1) offset = int'(layer.param_bytes()) - 1;
+        address = layer.param_base + 32'(offset);
+      end
       default: begin
-        address = layer.out_base + 32'(rng.range(0, layer.out_channels - 1)) * layer.out_ch_pitch +
-            32'(rng.range(0, layer.out_height - 1)) * layer.out_row_pitch +
-            32'(rng.range(0, layer.out_width - 1));
+        int channel = rng.range(0, layer.out_channels - 1);
+        int row = rng.range(0, layer.out_height - 1);
+        int column = rng.range(0, layer.out_width - 1);
+        if (place == 0) begin
+          channel = 0;
+          row = 0;
+          column = 0;
+        end else if (place == 1) begin
+          channel = layer.out_channels - 1;
+          row = layer.out_height - 1;
+          column = layer.out_width - 1;
+        end
+        address = layer.out_base + 32'(channel) * layer.out_ch_pitch +
+            32'(row) * layer.out_row_pitch + 32'(column);
         direction = "write";
       end
     endcase
@@ -595,6 +655,7 @@ class gw_tb_rand_seq;
   function void draw(int layer_target);
     int latency = rng.range(0, 2);
     lines.push_back($sformatf("seed %0d", seed));
+    lines.push_back($sformatf("# lanes %0d", TbLanes));
     case (latency)
       0: lines.push_back("rd_latency 1 40");
       1: lines.push_back("rd_latency 20 120");

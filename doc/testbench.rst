@@ -258,6 +258,14 @@ sizes. The fields cover:
 * Dense, pitched and row-interleaved layouts of input and output, pitches
   that are not a multiple of 16, and bases at any byte, at 16 bytes, at a page
   and just below a page.
+* Input row and channel pitches below the row length and down to zero
+  (overlapping rows and channels, legal for an input only).
+* Heights of 73 to 512 rows in one tall map in five, with at most six
+  columns.
+* In half the layers, odd width and height under stride 2 with right
+  padding, and an odd convolution output under 2×2 pooling.
+* One tensor allocation in 25 placed downwards from the top of the address
+  space, the first ending on byte 0xFFFF_FFFF.
 * Weights that are random, of maximum magnitude (±224), of cancelling terms or
   small, with zero codes past the last input channel.
 * Records with a scale placed to the expected accumulator spread, exact ties
@@ -288,7 +296,11 @@ except a reset ends with ``wait_idle``.
      - Nine to eleven short layers, so that pushes find all eight slots taken.
        A malformed push that finds them taken is refused with check 2.
    * - chain
-     - An exact chain of two or three layers, two producers writing the
+     - An exact chain of two or three layers, or in one such segment in seven
+       a chain of eight to ten short layers (at most 3,000 beats and words
+       each, and at most eight in a chain reset segment, so that no record is
+       popped before the reset) so that pushes find every slot taken, two
+       producers writing the
        channel halves of one tensor and its reader, a reader of some channels
        or some rows of a producer's output, or a layer whose output lies over
        the input of the layer before it.
@@ -325,7 +337,15 @@ layer of its segment, so those layers get ``record_abort`` and ``out_ok``
 lines. Memory is allocated afresh for every tensor with 48 bytes between
 tensors, so an error range touches only the layer it was drawn for. Input
 error bytes are drawn from rows and columns that a written output reads,
-because stride 2 and pooling leave the last ones unread.
+because stride 2 and pooling leave the last ones unread. The error byte of
+an error or chain error segment is the first byte of its tensor in one case
+in four, the last byte that the layer reads or writes in one in four, and any
+used byte otherwise. The watchdog of a random run adds 200,000 cycles for each
+``abort_in_burst``, the wait after which the abort is written without a burst.
+
+The drawn file carries a line ``# lanes N`` with the lane count of the build
+(``GW_LANES``, 16 when undefined), which ``rand_expect.py`` reads, so the
+random classes also run on the reduced build.
 
 Plusargs
 --------
@@ -381,8 +401,10 @@ not be generated or built, or ended without a result line.
 
 Random runs are the cases ``rand_sN``, where N is the seed of the drawing and
 of the simulation. ``make test`` runs seeds 1 to 64 with at least 24 layers
-each. ``make soak`` adds 200 seeds from 1000 (``SOAK_SEEDS`` sets the count)
-and is not part of CI. A random case is selected by its exact name, so any
+each. ``make soak`` runs 200 seeds from 1000 instead of the fixed ones
+(``SOAK_SEEDS`` and ``SOAK_BASE`` set the count and the first seed), and
+``SOAK_CONFIG=reduced`` runs them on the reduced build with the reduced case
+folder. It is not part of CI. A random case is selected by its exact name, so any
 seed can be rerun alone, and for every failing random case the runner prints
 the command that reruns it.
 
@@ -408,7 +430,10 @@ the command that reruns it.
    * - ``--no-build``
      - Reuse the last build.
    * - ``--soak N``
-     - Add N random seeds from 1000.
+     - Run N random seeds from ``--soak-base`` instead of ``rand_s1`` to
+       ``rand_s64``.
+   * - ``--soak-base SEED``
+     - First seed of ``--soak``, 1000 by default.
    * - ``--layers N``
      - Layers drawn per random seed, 24 by default.
    * - ``--timeout S``

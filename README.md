@@ -75,7 +75,7 @@ from the home folder.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the block, with and without the checkers. Waivers are in `rtl/lint/gw.vlt`, each with its reason. |
 | `make test` | unit testbenches, model self-checks, every top-level case through `dv/run_tests.py` including 64 constrained-random seeds (`rand_s1` to `rand_s64`), and the four-lane cases (`make reduced-test`) |
-| `make soak` | 200 more constrained-random seeds from 1000 (`SOAK_SEEDS` sets the count), not part of CI |
+| `make soak` | 200 constrained-random seeds from 1000 (`SOAK_SEEDS`, `SOAK_BASE`), at full size or with `SOAK_CONFIG=reduced` on the reduced build, not part of CI |
 | `make elab` | Yosys reads the whole block and checks for latches, loops, undriven and multiply driven nets |
 | `make coverage` | every top-level case and the accuracy layers in a coverage build, with line and branch coverage of `rtl/` against 90% and every declared covergroup bin hit |
 | `make perf` | the utilization and gap cases only, each printing its idle array cycles by cause and the busy fraction of each AXI channel |

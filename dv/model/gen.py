@@ -652,8 +652,11 @@ class Generator:
         abort_layer = None
         if "abort_at" in case:
             abort_layer = case.get("abort_layer", 0)
-        # an abort in a write burst can reach any layer of the first group
-        uncertain = "abort_in_burst" in case
+        # an abort in a write burst, or one timed to meet a completion, can reach any layer of
+        # the first group
+        uncertain = "abort_in_burst" in case or abort_layer == "any"
+        if uncertain:
+            abort_layer = None
         lost = "reset_at" in case
         if len(groups) > 1 and self.failing_case:
             self.check_independent(groups)

@@ -105,9 +105,8 @@ table names only the cases that aim at a feature.
      - ``err_addr_read_slverr``, ``err_addr_read_decerr``,
        ``err_addr_write_slverr``, ``err_addr_write_decerr``
    * - ``ERR_STATUS`` after a drain holds the bit of the failing cause and no
-       other bit, except a bit of an event whose report is not fixed (an abort
-       written in the same segment, another burst with an error response, or
-       an illegal code or malformed record held by a layer of the segment).
+       other bit, except ``ABORT`` when an abort was written in the same
+       segment, because that abort can find no layer left.
        ``ERR_LAYER`` holds the tag and cause, and ``ERR_ADDR`` is one of the
        segment's error bursts, or that burst when it is the only one.
      - every case and random segment with an error or abort, ``dir_flat``,
@@ -119,6 +118,15 @@ table names only the cases that aim at a feature.
    * - Abort while idle, while computing and inside a write burst
      - ``abort_idle``, ``abort_write_burst``, ``abort_write_burst_late``,
        ``dir_abort_write``, ``dir_push_refusals``
+   * - Abort that meets the completion of a layer: written in each cycle of a
+       seven-cycle window around the OK record of the only layer, and of the
+       first of two layers, at fixed read and write latencies of 50 cycles and
+       no stalls. Either outcome that the specification allows is accepted,
+       the block must end idle with ``STATUS`` zero, and a layer pushed after
+       the wait for idle must complete. A timing change can move the window
+       away from the completion, which the case then no longer reaches.
+     - ``abort_complete_one_852`` to ``_858``, ``abort_complete_two_800`` to
+       ``_806``, unit sequencer tests 33 and 34
    * - Abort inside a write burst of a chained pair, and layers pushed after
        the abort and checked byte for byte
      - ``chain_abort_in_burst``, ``push_after_abort``

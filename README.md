@@ -136,14 +136,17 @@ or a missing report.
 gw_dma_wr is split because it is 59,285 cells as a whole. The logic left out
 has no flat boundary of its own, and gw_top only wires the units together.
 
-The units laid out so far have every net routed and no router DRC violation.
-All but gw_acc_buf_flat have no negative setup or hold slack at WC and BC at
-2,083 ps. gw_acc_buf_flat, the only one with RAM macros, misses hold at BC by
-6.9 ps (total -407.5 ps) on the paths from the pending-write register
-(`pend_data`) into the data pins of a macro. The first six in the table were
-run with a minimum input delay of 20 ps, before the constraints added the
-driving flops' clock insertion delay (140 ps) to it. gw_act_buf_issue,
-gw_act_buf_plan and gw_acc_buf_flat were run with the current constraints.
+The units laid out so far have every net routed and no router DRC violation,
+and none has negative setup or hold slack at WC or BC at 2,083 ps.
+gw_acc_buf_flat, the only one with RAM macros so far, failed BC hold by 6.9 ps
+in its first run and passed in its second, after hold repair was set to aim
+20 ps above zero (`HOLD_SLACK_MARGIN` in `syn/config.mk`). Its BC hold slack
+after routing is 0.7 ps. The first six units in the table were run with a
+minimum input delay of 20 ps, before the constraints added the driving flops'
+clock insertion delay (140 ps) to it. gw_seq_track and gw_act_buf_issue were
+laid out before their latest RTL changes. `syn/pnr_report.py` prints, for
+every port, the minimum and maximum delay and the worst hold and setup slack
+through it at both corners.
 
 | Unit | Cells after synthesis | Die edge (µm) | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Runtime (min) | Peak memory (GB) | Target |
 |---|---|---|---|---|---|---|---|
@@ -155,11 +158,12 @@ gw_act_buf_plan and gw_acc_buf_flat were run with the current constraints.
 | gw_post_lane | 6,264 | 45.0 | 680.8 / 1,226.6 | 27.8 / 16.4 | 34.9 | 2.62 | `make pnr-unit` |
 | gw_act_buf_issue | 2,993 | 45.0 | 774.6 / 1,035.5 | 58.1 / 48.0 | 30.5 | 2.16 | `make pnr-unit` |
 | gw_act_buf_plan | 6,818 | 50.1 | 864.4 / 1,136.5 | 53.6 / 51.6 | 47.1 | 3.67 | `make pnr-unit` |
-| gw_acc_buf_flat (2 RAM macros), fails | 7,016 | 131.3 | 853.2 / 1,452.6 | 31.0 / -6.9 | 65.0 | 5.96 | `make pnr-unit` |
+| gw_acc_buf_flat (2 RAM macros) | 7,016 | 131.3 | 851.0 / 1,452.1 | 39.8 / 0.7 | 135.9 | 4.59 | `make pnr-unit` |
 
 Runtimes are from a machine shared with other jobs (load average about 13).
-`make pnr` as a whole has not been run, and the other units have no figure
-yet (see the known issues).
+`make pnr` as a whole has not been run. gw_csr_flat and gw_dma_rd_flat were
+started and had not finished when this table was written, and the other 14
+units have not been laid out (see the known issues).
 
 ## Measured results
 
@@ -244,19 +248,18 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built, or a weakness found by review. Failing cases are also listed in
 `dv/known_failures.txt`, so they run in every `make test` without failing it.
 
-- `make pnr` has laid out 9 of the 25 layout units, and has not been run as a
-  whole. Eight pass. gw_acc_buf_flat, the first unit with RAM macros, is
-  routed without DRC violations but misses hold at BC by 6.9 ps (total
-  -407.5 ps) from `pend_data` into the macro data pins, after one run. The first run of gw_act_buf_issue stopped in hold
-  repair after CTS at the flow's buffer limit (WC hold WNS -61.9 ps), because
-  the minimum input delay of 20 ps ignored the insertion delay of the flops
-  that drive the ports. The constraints now add 140 ps for it, and the second
-  run passed. The other units, the other RAM macro units among them, have
-  not been run. At the
-  runtimes seen here (35 to 70 minutes for 6,000 cells on the shared machine)
-  the whole list takes well over ten hours. The logic of gw_seq, gw_act_buf,
-  gw_pe_array, gw_dma, gw_dma_wr and gw_post outside their layout units has no
-  layout of its own. No release is declared while `make pnr` does not pass.
+- `make pnr` has laid out 9 of the 25 layout units and has not been run as a
+  whole. All nine pass. gw_acc_buf_flat passes with 0.7 ps of BC hold slack
+  after routing. The other units, among them the RAM macro units
+  gw_act_buf_store, gw_wgt_flat and gw_post_obuf_flat, have no layout yet.
+  gw_csr_flat and gw_dma_rd_flat (about 34,000 and 32,000 cells) need 7.5 to
+  8 GB each in detailed routing. On the shared machine a unit of 7,000 cells
+  took 2 h 18 min, so the whole list takes well over ten hours. Six passing
+  units were laid out with the old 20 ps minimum input delay, and gw_seq_track
+  and gw_act_buf_issue before their latest RTL changes, which were resets and
+  an abort fix. The logic of gw_seq, gw_act_buf, gw_pe_array, gw_dma,
+  gw_dma_wr and gw_post outside their layout units has no layout of its own.
+  No release is declared while `make pnr` does not pass.
 - The gate-level layer test (`make gate-test`) starts every flop at zero.
   Started from X, the same layer goes unknown: `m_axi_awvalid`, `wvalid`,
   `arvalid`, `bready`, `rready` and `irq_done` are unknown from cycle 401.

@@ -143,8 +143,10 @@ in its first run and passed in its second, after hold repair was set to aim
 20 ps above zero (`HOLD_SLACK_MARGIN` in `syn/config.mk`). Its BC hold slack
 after routing is 0.7 ps. The first six units in the table were run with a
 minimum input delay of 20 ps, before the constraints added the driving flops'
-clock insertion delay (140 ps) to it. gw_seq_track and gw_act_buf_issue were
-laid out before their latest RTL changes. `syn/pnr_report.py` prints, for
+clock insertion delay (140 ps) to it. gw_seq_track, gw_act_buf_issue,
+gw_act_buf_plan and gw_acc_buf_flat were laid out before their latest RTL
+changes, which added resets to control registers and, in gw_seq_track, fixed
+an abort that met a completion. `syn/pnr_report.py` prints, for
 every port, the minimum and maximum delay and the worst hold and setup slack
 through it at both corners.
 
@@ -255,9 +257,8 @@ yet built, or a weakness found by review. Failing cases are also listed in
   gw_csr_flat and gw_dma_rd_flat (about 34,000 and 32,000 cells) need 7.5 to
   8 GB each in detailed routing. On the shared machine a unit of 7,000 cells
   took 2 h 18 min, so the whole list takes well over ten hours. Six passing
-  units were laid out with the old 20 ps minimum input delay, and gw_seq_track
-  and gw_act_buf_issue before their latest RTL changes, which were resets and
-  an abort fix. The logic of gw_seq, gw_act_buf, gw_pe_array, gw_dma,
+  units were laid out with the old 20 ps minimum input delay, and four before
+  their latest RTL changes (see above). The logic of gw_seq, gw_act_buf, gw_pe_array, gw_dma,
   gw_dma_wr and gw_post outside their layout units has no layout of its own.
   No release is declared while `make pnr` does not pass.
 - The gate-level layer test (`make gate-test`) starts every flop at zero.

@@ -85,7 +85,7 @@ from the home folder.
 | `make synth` | OpenROAD flow synthesis of the full-size block on ASAP7 (not part of CI) |
 | `make synth-reduced` | OpenROAD flow synthesis of the reduced configuration (not part of CI) |
 | `make pnr` | OpenROAD flow from synthesis to routing of every layout unit of the reduced configuration, then `syn/pnr_report.py` on each unit's reports; `make pnr-unit UNIT=<name>` runs one unit (not part of CI) |
-| `make gate` | `gate-test` (one four-lane layer on the synthesized netlist in Icarus, flops starting at zero) and `gate-reset` (the netlist with the platform's cell models in Icarus, started from X) (not part of CI) |
+| `make gate` | `gate-test` (one four-lane layer on the synthesized netlist in Icarus, flops starting at zero) and `gate-reset` (the netlist with the platform's cell models in Icarus, started from X), not part of CI. `make gate-test-x` runs the layer from X. |
 
 ## Reduced configuration and layout
 
@@ -258,19 +258,24 @@ yet built, or a weakness found by review. Failing cases are also listed in
   8 GB each in detailed routing. On the shared machine a unit of 7,000 cells
   took 2 h 18 min, so the whole list takes well over ten hours. Six passing
   units were laid out with the old 20 ps minimum input delay, and four before
-  their latest RTL changes (see above). The logic of gw_seq, gw_act_buf, gw_pe_array, gw_dma,
-  gw_dma_wr and gw_post outside their layout units has no layout of its own.
+  their latest RTL changes (see above). The logic of gw_seq, gw_act_buf,
+  gw_pe_array, gw_dma, gw_dma_wr and gw_post outside their layout units has
+  no layout of its own.
   No release is declared while `make pnr` does not pass.
 - The gate-level layer test (`make gate-test`) starts every flop at zero.
-  Started from X, the same layer goes unknown: `m_axi_awvalid`, `wvalid`,
-  `arvalid`, `bready`, `rready` and `irq_done` are unknown from cycle 401.
-  On the earlier netlist this happened from cycle 306, because the compute
-  walker left its idle state on a compare with a plan register that had not
-  been written. The walker now leaves idle on a reset planned flag and its row
-  counter is reset, which moved the failure to cycle 401. The next unknown
-  source has not been traced, so it is not known whether it is a register
-  that relies on its initial value or the pessimism of the cell models. The
-  reset check from X (`make gate-reset`) passes on the same netlist.
+  Started from X with the platform's cell models (`make gate-test-x`), the
+  same layer fails on the netlist of commit f63742f: from the first write
+  burst (cycle 394) bit 30 of the AW address is unknown, and the testbench
+  stops on writes to unknown addresses. No control output is unknown up to
+  cycle 407. The bit comes from the compute walker's `band_row_addr` and
+  `row_addr_out`, which never become known, although the RTL writes them
+  before it reads them. The column count of the beat issue had the same
+  problem, because synthesis mapped its load of zero as x & ~x on the old
+  value, so it now has a reset. The DMA write packer's `occupied` count also
+  goes unknown one cycle after reset, through a cell whose two inputs can
+  never both be 1. These are losses of X precision in the netlist, not
+  registers read before they are written, but only the column count has been
+  shown to be one. The reset check from X (`make gate-reset`) passes.
 - `make synth` was last run before the registered reads-done flags, the full
   read runs, the slot sizing fix and the planned flag. Their slack is measured before placement, with no wires and an
   estimate for the buffering of high-fanout nets, so it is not a sign-off

@@ -472,10 +472,10 @@ Narrow 1×1 layers
 ~~~~~~~~~~~~~~~~~
 
 Every line takes at least one store word, so a narrow map with many channels
-fills half the store with few rows. A 1×1 layer of one output group is
-planned in channel blocks (multiples of 36 channels) when a band holding all
-its channels would stop short of the map height on store space while the
-accumulators could take another row. Each line is still read once, because a
+fills half the store with few rows. A 1×1 layer of one output group and more
+than 36 input channels is planned in channel blocks (multiples of 36
+channels) when a band holding all its channels would stop short of the map
+height on store space while the accumulators could take another row. Each line is still read once, because a
 layer of one group reads each tile once in either plan, and every band saved
 also saves one read request per channel and one pass over the weights. Such a
 layer is bound by its reads, so its first tile is read in full runs, like

@@ -297,6 +297,14 @@ yet built, or a weakness found by review. Failing cases are also listed in
 - Layers that write channel slices of one row-interleaved tensor have
   overlapping byte ranges, so the second writes only after the first
   completes. The reader of such a tensor still starts on the row watermarks.
+- A 1×1 layer of width 1 (400 channels of 16 rows, `conv1x1_width1_c400`)
+  issues one single-beat read per channel and writes one store word per
+  1-byte line, so it takes about 11,400 cycles for 192 array beats. Such a
+  layer is now planned in channel blocks and reads every input word once
+  (before, about 43,300 cycles and six reads of every word). A dense input
+  could be read in long bursts only if the fetch walker merged the requests
+  of a block's channels into one. Narrow inputs that are not dense, or read
+  at stride 2, still take one burst per row.
 - `bash .ci/run` takes more than its aim of 30 minutes. The last run took
   37 minutes 5 seconds on this 8-core machine while a synthesis, two layouts
   and `make perf` ran beside it, and an earlier run with nothing else running

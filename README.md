@@ -299,9 +299,9 @@ yet built, or a weakness found by review. Failing cases are also listed in
   completes. The reader of such a tensor still starts on the row watermarks.
 - A 1×1 layer of width 1 (400 channels of 16 rows, `conv1x1_width1_c400`)
   issues one single-beat read per channel and writes one store word per
-  1-byte line, so it takes about 11,400 cycles for 192 array beats. Such a
-  layer is now planned in channel blocks and reads every input word once
-  (before, about 43,300 cycles and six reads of every word). A dense input
+  1-byte line, so it takes far more cycles than its 192 array beats. Such a
+  layer is now planned in channel blocks and reads every input word once,
+  where it read each about six times before. A dense input
   could be read in long bursts only if the fetch walker merged the requests
   of a block's channels into one. Narrow inputs that are not dense, or read
   at stride 2, still take one burst per row.

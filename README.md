@@ -164,7 +164,8 @@ through it at both corners.
 
 Runtimes are from a machine shared with other jobs (load average about 13).
 `make pnr` as a whole has not been run. gw_csr_flat and gw_dma_rd_flat were
-started and had not finished when this table was written, and the other 14
+stopped in their first pass of detailed routing after about two and a half
+hours, to free memory for other checks, so they have no figure. The other 14
 units have not been laid out (see the known issues).
 
 ## Measured results
@@ -254,8 +255,8 @@ yet built, or a weakness found by review. Failing cases are also listed in
   whole. All nine pass. gw_acc_buf_flat passes with 0.7 ps of BC hold slack
   after routing. The other units, among them the RAM macro units
   gw_act_buf_store, gw_wgt_flat and gw_post_obuf_flat, have no layout yet.
-  gw_csr_flat and gw_dma_rd_flat (about 34,000 and 32,000 cells) need 7.5 to
-  8 GB each in detailed routing. On the shared machine a unit of 7,000 cells
+  gw_csr_flat and gw_dma_rd_flat (about 34,000 and 32,000 cells) needed 7.5
+  to 8 GB each in detailed routing and were stopped before it ended. On the shared machine a unit of 7,000 cells
   took 2 h 18 min, so the whole list takes well over ten hours. Six passing
   units were laid out with the old 20 ps minimum input delay, and four before
   their latest RTL changes (see above). The logic of gw_seq, gw_act_buf,

@@ -190,8 +190,8 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | RTL branch coverage, top-level cases | ≥ 90% | 97.3% (1,229 of 1,263) | `make coverage` |
 | Covergroup bins of the test plan | all declared bins | 118 of 118 | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 30.2 ps | `make synth` |
-| Full-size netlist: cells, area, RAM macros | none | 1,579,698 cells, 295,701 µm², 44 macros | `make synth` |
+| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 527.7 ps | `make synth` |
+| Full-size netlist: cells, area, RAM macros | none | 1,575,905 cells, 295,334 µm², 44 macros | `make synth` |
 | Reduced netlist: cells, area, RAM macros, worst setup slack before placement | none | 855,891 cells, 140,715 µm², 15 macros, 515.1 ps | `make synth-reduced` |
 
 The RTL output of every accuracy layer is compared byte for byte with the
@@ -221,17 +221,19 @@ slow-corner libraries and `syn/constraints.sdc`. Paths from `rst_n` are left
 out, because synthesis leaves the reset net unbuffered. Every other net of more
 than 16 loads is timed a second time as a buffer tree of four loads per buffer,
 with a 10 fF load on its driver and 50 ps per tree level. The last run took
-2 hours on the shared machine, on the RTL before the registered reads-done
-flags of gw_seq_hazard, the full read runs of later tiles and the slot sizing
-fix in gw_seq_plan. Both analyses give a worst slack of 30.2 ps, and no
-endpoint fails. The worst path runs through 47 cells from the read counters of
-gw_seq_hazard (`received`) through the write release to the cursor address of
-gw_seq_write. The reads-done flags on that path have been registered since,
-and the path that is now worst has not been measured. `syn/timing_summary.py`
+3 hours 16 minutes and 5.8 GB on the shared machine, on commit fba211f. That
+RTL has the registered reads-done flags, the full read runs and the slot
+sizing fix, but not the later resets of control registers, the abort fix in
+gw_seq_track and the channel blocks of narrow 1×1 layers in gw_seq_plan. Both
+analyses give a worst slack of 527.7 ps, and no endpoint fails. The worst path
+runs through 33 cells from the hazard index of gw_seq_hazard to the state of
+gw_seq_plan. The run before the registered reads-done flags had 30.2 ps on a
+47-cell path from the read counters of gw_seq_hazard to the cursor address of
+gw_seq_write. `syn/timing_summary.py`
 prints these figures and fails when a section of the report is missing or the
 slack is negative.
 
-`make synth-reduced` was run on the current RTL. Its worst path before
+`make synth-reduced` was run on commit c329385. Its worst path before
 placement, 515.1 ps, runs through 31 cells from the hazard index of
 gw_seq_hazard to the state of gw_seq_plan.
 
@@ -277,10 +279,12 @@ yet built, or a weakness found by review. Failing cases are also listed in
   never both be 1. These are losses of X precision in the netlist, not
   registers read before they are written, but only the column count has been
   shown to be one. The reset check from X (`make gate-reset`) passes.
-- `make synth` was last run before the registered reads-done flags, the full
-  read runs, the slot sizing fix and the planned flag. Their slack is measured before placement, with no wires and an
-  estimate for the buffering of high-fanout nets, so it is not a sign-off
-  figure, and the 30.2 ps of the full-size run leaves little room for wires.
+- `make synth` was last run on commit fba211f, before the resets of control
+  registers, the abort fix and the channel blocks of narrow 1×1 layers. The
+  reset added to the cursor registers of gw_seq_write puts one more gate on
+  the path that was worst before the registered reads-done flags. Synthesis
+  slack is measured before placement, with no wires and an estimate for the
+  buffering of high-fanout nets, so it is not a sign-off figure.
 - Depthwise 3×3 56×56 with 64 channels keeps the array 73.6% busy in planar
   output (`perf_dw_56x56`) and 77.4% into a row-interleaved output
   (`perf_dw_56x56_interleaved`), against the 80% target, and 69.6% with every

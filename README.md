@@ -265,6 +265,14 @@ yet built, or a weakness found by review. Failing cases are also listed in
   gw_pe_array, gw_dma, gw_dma_wr and gw_post outside their layout units has
   no layout of its own.
   No release is declared while `make pnr` does not pass.
+- Two weaknesses of the layout setup have not been looked into. The BC
+  library set of the flow mixes FF libraries of 2025 with SS libraries of
+  2021, so OpenSTA warns that some XNOR, XOR and half-adder arcs of one are
+  missing from the other (STA-1111), and what that does to BC timing is not
+  known. The minimum input delay carries a fixed 140 ps for the clock
+  insertion delay of the driving flops, while gw_csr_flat showed hold
+  violations of up to 114 ps before repair after CTS, which suggests a deeper
+  clock tree there.
 - The gate-level layer test (`make gate-test`) starts every flop at zero.
   Started from X with the platform's cell models (`make gate-test-x`), the
   same layer fails on the netlist of commit f63742f: from the first write

@@ -110,7 +110,7 @@ at this size, depthwise included, and the 21 four-lane cases in
 `dv/tests/cases/reduced/` pass on it (`make reduced-test`, part of
 `make test`).
 
-The reduced block is still 855,891 cells (`make synth-reduced`), far more than
+The reduced block is still 863,942 cells (`make synth-reduced`), far more than
 the 40,000 cells up to which the flow takes a block whole, because the line
 readers of gw_act_buf (11,468 cells each) shrink only from 48 to 36 with the
 lane count. A 1×1 beat needs 36 of them at any size. `make pnr` therefore lays out the
@@ -192,7 +192,7 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Mutants | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 527.7 ps | `make synth` |
 | Full-size netlist: cells, area, RAM macros | none | 1,575,905 cells, 295,334 µm², 44 macros | `make synth` |
-| Reduced netlist: cells, area, RAM macros, worst setup slack before placement | none | 855,891 cells, 140,715 µm², 15 macros, 515.1 ps | `make synth-reduced` |
+| Reduced netlist: cells, area, RAM macros, worst setup slack before placement | none | 863,942 cells, 141,501 µm², 15 macros, 556.3 ps | `make synth-reduced` |
 
 The RTL output of every accuracy layer is compared byte for byte with the
 reference model by the testbench, and the model's output is compared with
@@ -233,9 +233,9 @@ gw_seq_write. `syn/timing_summary.py`
 prints these figures and fails when a section of the report is missing or the
 slack is negative.
 
-`make synth-reduced` was run on commit c329385. Its worst path before
-placement, 515.1 ps, runs through 31 cells from the hazard index of
-gw_seq_hazard to the state of gw_seq_plan.
+`make synth-reduced` was run on the current RTL (58 minutes, 3.2 GB). Its
+worst path before placement, 556.3 ps, runs through 35 cells from the hazard
+index of gw_seq_hazard to the state of gw_seq_plan.
 
 Gate level, on the netlist of `make synth-reduced` of the current RTL:
 
@@ -244,8 +244,8 @@ Gate level, on the netlist of `make synth-reduced` of the current RTL:
 | Reset from X in Icarus with the platform's cell models and a behavioural RAM model, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | passed | `make gate-reset` |
 | One four-lane 3×3 layer (`reduced_gate_conv3x3`) in Icarus with every flop starting at zero, pushed over APB, served over AXI from a memory image, record and all 128 output bytes compared with the model | passed | `make gate-test` |
 
-The gate-level layer test takes about 5 minutes and 8.3 GB, at about 5 cycles a
-second.
+The layer test took 4 minutes 36 seconds and 8.4 GB (535 cycles), and the
+reset check 3 minutes 34 seconds and 8.8 GB, both on this netlist.
 
 ## Known issues
 

@@ -275,10 +275,12 @@ yet built, or a weakness found by review. Failing cases are also listed in
   clock tree there.
 - The gate-level layer test (`make gate-test`) starts every flop at zero.
   Started from X with the platform's cell models (`make gate-test-x`), the
-  same layer fails on the netlist of commit f63742f: from the first write
-  burst (cycle 394) bit 30 of the AW address is unknown, and the testbench
-  stops on writes to unknown addresses. No control output is unknown up to
-  cycle 407. The bit comes from the compute walker's `band_row_addr` and
+  same layer fails on the netlist of the current RTL: the AW address of the
+  first write burst (between cycles 300 and 400) is unknown, and the
+  testbench stops after 20 writes to unknown addresses (5 minutes 11
+  seconds, 8.8 GB). The same failure was traced on the netlist of commit
+  f63742f, where bit 30 of the AW address was unknown from cycle 394 and no
+  control output was unknown up to cycle 407. The bit comes from the compute walker's `band_row_addr` and
   `row_addr_out`, which never become known, although the RTL writes them
   before it reads them. The column count of the beat issue had the same
   problem, because synthesis mapped its load of zero as x & ~x on the old

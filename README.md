@@ -113,8 +113,8 @@ at this size, depthwise included, and the 21 four-lane cases in
 The reduced block is still 863,942 cells (`make synth-reduced`), far more than
 the 40,000 cells up to which the flow takes a block whole, because the line
 readers of gw_act_buf (11,468 cells each) shrink only from 48 to 36 with the
-lane count. A 1×1 beat needs 36 of them at any size. `make pnr` therefore lays out the
-units listed in `syn/units.mk`, smallest first. The flow variant and the design
+lane count. A 1×1 beat needs 36 of them at any size. `make pnr` therefore
+lays out the units listed in `syn/units.mk`, smallest first. The flow variant and the design
 name are the unit's name, so every unit has its own results, reports and logs.
 A module with interface ports is laid out through a wrapper with flat ports in
 `syn/wrap/` (named `<module>_flat`). A module that repeats (gw_act_buf_line,
@@ -257,35 +257,34 @@ yet built, or a weakness found by review. Failing cases are also listed in
   whole. All nine pass. gw_acc_buf_flat passes with 0.7 ps of BC hold slack
   after routing. The other units, among them the RAM macro units
   gw_act_buf_store, gw_wgt_flat and gw_post_obuf_flat, have no layout yet.
-  gw_csr_flat and gw_dma_rd_flat (about 34,000 and 32,000 cells) needed 7.5
-  to 8 GB each in detailed routing and were stopped before it ended. On the shared machine a unit of 7,000 cells
-  took 2 h 18 min, so the whole list takes well over ten hours. Six passing
-  units were laid out with the old 20 ps minimum input delay, and four before
-  their latest RTL changes (see above). The logic of gw_seq, gw_act_buf,
-  gw_pe_array, gw_dma, gw_dma_wr and gw_post outside their layout units has
-  no layout of its own.
-  No release is declared while `make pnr` does not pass.
-- Two weaknesses of the layout setup have not been looked into. The BC
-  library set of the flow mixes FF libraries of 2025 with SS libraries of
-  2021, so OpenSTA warns that some XNOR, XOR and half-adder arcs of one are
-  missing from the other (STA-1111), and what that does to BC timing is not
-  known. The minimum input delay carries a fixed 140 ps for the clock
-  insertion delay of the driving flops, while gw_csr_flat showed hold
-  violations of up to 114 ps before repair after CTS, which suggests a deeper
-  clock tree there.
+  gw_csr_flat and gw_dma_rd_flat (about 34,000 and 32,000 cells) needed 7.5 to
+  8 GB each in detailed routing and were stopped before it ended. On the
+  shared machine a unit of 7,000 cells took 2 h 18 min, so the whole list
+  takes well over ten hours. Six passing units were laid out with the old 20
+  ps minimum input delay, and four before their latest RTL changes (see
+  above). The logic of gw_seq, gw_act_buf, gw_pe_array, gw_dma, gw_dma_wr and
+  gw_post outside their layout units has no layout of its own. No release is
+  declared while `make pnr` does not pass.
+- Two weaknesses of the layout setup have not been looked into. The BC library
+  set of the flow mixes FF libraries of 2025 with SS libraries of 2021, so
+  OpenSTA warns that some XNOR, XOR and half-adder arcs of one are missing
+  from the other (STA-1111), and what that does to BC timing is not known. The
+  minimum input delay carries a fixed 140 ps for the clock insertion delay of
+  the driving flops, while gw_csr_flat showed hold violations of up to 114 ps
+  before repair after CTS, which suggests a deeper clock tree there.
 - The gate-level layer test (`make gate-test`) starts every flop at zero.
   Started from X with the platform's cell models (`make gate-test-x`), the
   same layer fails on the netlist of the current RTL: the AW address of the
-  first write burst (between cycles 300 and 400) is unknown, and the
-  testbench stops after 20 writes to unknown addresses (5 minutes 11
-  seconds, 8.8 GB). The same failure was traced on the netlist of commit
-  f63742f, where bit 30 of the AW address was unknown from cycle 394 and no
-  control output was unknown up to cycle 407. The bit comes from the compute walker's `band_row_addr` and
-  `row_addr_out`, which never become known, although the RTL writes them
-  before it reads them. The column count of the beat issue had the same
-  problem, because synthesis mapped its load of zero as x & ~x on the old
-  value, so it now has a reset. The DMA write packer's `occupied` count also
-  goes unknown one cycle after reset, through a cell whose two inputs can
+  first write burst (between cycles 300 and 400) is unknown, and the testbench
+  stops after 20 writes to unknown addresses (5 minutes 11 seconds, 8.8 GB).
+  The same failure was traced on the netlist of commit f63742f, where bit 30
+  of the AW address was unknown from cycle 394 and no control output was
+  unknown up to cycle 407. The bit comes from the compute walker's
+  `band_row_addr` and `row_addr_out`, which never become known, although the
+  RTL writes them before it reads them. The column count of the beat issue had
+  the same problem, because synthesis mapped its load of zero as x & ~x on the
+  old value, so it now has a reset. The DMA write packer's `occupied` count
+  also goes unknown one cycle after reset, through a cell whose two inputs can
   never both be 1. These are losses of X precision in the netlist, not
   registers read before they are written, but only the column count has been
   shown to be one. The reset check from X (`make gate-reset`) passes.
@@ -298,41 +297,40 @@ yet built, or a weakness found by review. Failing cases are also listed in
 - Depthwise 3×3 56×56 with 64 channels keeps the array 73.6% busy in planar
   output (`perf_dw_56x56`) and 77.4% into a row-interleaved output
   (`perf_dw_56x56_interleaved`), against the 80% target, and 69.6% with every
-  read latency at 300 cycles (`perf_dw_56x56_rd300`, a measurement listed
-  with them). Every tile after a layer's first now starts with full read runs,
-  and output slots are written as soon as they are complete. A trace shows the
+  read latency at 300 cycles (`perf_dw_56x56_rd300`, a measurement listed with
+  them). Every tile after a layer's first now starts with full read runs, and
+  output slots are written as soon as they are complete. A trace shows the
   read channel at about 0.86 beats per cycle from the first read to the last,
   with 16 reads outstanding 80% of the time, then about 400 cycles of compute
-  after the last read and, in planar output, a tail of about 1,250 cycles
-  for the last slot. Tapering the last read runs of a layer gave 73.9% and
-  77.5% but raised the depthwise back-to-back gap to 38 cycles and slowed the
-  1×1 and concatenation gap cases, and runs of 18 rows gave 72.9% and 76.4%,
-  so neither was kept. The target has been attempted six times, so these are
-  the best figures that keep every other target.
+  after the last read and, in planar output, a tail of about 1,250 cycles for
+  the last slot. Tapering the last read runs of a layer gave 73.9% and 77.5%
+  but raised the depthwise back-to-back gap to 38 cycles and slowed the 1×1
+  and concatenation gap cases, and runs of 18 rows gave 72.9% and 76.4%, so
+  neither was kept. The target has been attempted six times, so these are the
+  best figures that keep every other target.
 - Layers that write channel slices of one row-interleaved tensor have
   overlapping byte ranges, so the second writes only after the first
   completes. The reader of such a tensor still starts on the row watermarks.
 - A 1×1 layer of width 1 (400 channels of 16 rows, `conv1x1_width1_c400`)
-  issues one single-beat read per channel and writes one store word per
-  1-byte line, so it takes far more cycles than its 192 array beats. Such a
-  layer is now planned in channel blocks and reads every input word once,
-  where it read each about six times before. A dense input
-  could be read in long bursts only if the fetch walker merged the requests
-  of a block's channels into one. Narrow inputs that are not dense, or read
-  at stride 2, still take one burst per row.
-- `bash .ci/run` takes more than its aim of 30 minutes. The last run took
-  37 minutes 22 seconds on this 8-core machine while two synthesis runs went
-  on beside it, and an earlier run with nothing else running took 32 minutes
-  28 seconds. The coverage build and its 286 top-level cases (37 minutes in
-  the last run) are the longest check. A run with the coverage
-  build and simulations on all eight cores was slower, so that change was not
-  kept.
+  issues one single-beat read per channel and writes one store word per 1-byte
+  line, so it takes far more cycles than its 192 array beats. Such a layer is
+  now planned in channel blocks and reads every input word once, where it read
+  each about six times before. A dense input could be read in long bursts only
+  if the fetch walker merged the requests of a block's channels into one.
+  Narrow inputs that are not dense, or read at stride 2, still take one burst
+  per row.
+- `bash .ci/run` takes more than its aim of 30 minutes. The last run took 37
+  minutes 22 seconds on this 8-core machine while two synthesis runs went on
+  beside it, and an earlier run with nothing else running took 32 minutes 28
+  seconds. The coverage build and its 286 top-level cases (37 minutes in the
+  last run) are the longest check. A run with the coverage build and
+  simulations on all eight cores was slower, so that change was not kept.
 - The formal proofs are bounded (11 to 14 steps for the DMA, 20 and 26 for
-  completion order) except the 4 KiB rule and the read and write burst
-  counts. They reach one whole request of each kind and two queued layers,
-  but not a full set of outstanding bursts or a full descriptor queue, which
-  only the Verilator runs reach. The proofs allow requests of at most two rows
-  of 32 bytes. PDR on the DMA read and write tasks stayed undecided after 15
+  completion order) except the 4 KiB rule and the read and write burst counts.
+  They reach one whole request of each kind and two queued layers, but not a
+  full set of outstanding bursts or a full descriptor queue, which only the
+  Verilator runs reach. The proofs allow requests of at most two rows of 32
+  bytes. PDR on the DMA read and write tasks stayed undecided after 15
   minutes. PDR and k-induction on R-beat ownership, with harness and
   tracking-queue invariants, stayed undecided or failed induction within 10
   minutes each. k-induction and PDR on the completion-order harness, with

@@ -15,3 +15,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gw_dma_ctl_if.sv" -match "*'err_write
 
 // checker history that must be known at time zero; checkers are simulation-only and never synthesized
 lint_off -rule PROCASSINIT -file "*rtl/chk/*"
+
+// the nonlinear unit's package holds constants shared by all its units
+lint_off -rule UNUSEDPARAM -file "*rtl/nlu/pkg/gw_nlu_pkg.sv"

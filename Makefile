@@ -18,6 +18,8 @@ VLT := rtl/lint/gw.vlt
 
 UNIT_TESTS :=
 -include dv/unit/*/unit.mk
+-include dv/nlu/unit/*/unit.mk
+-include dv/nlu/*.mk
 -include formal/formal.mk
 
 .PHONY: all ci lint elab test unit model-test top-test reduced-test soak accuracy perf coverage formal mutants \

@@ -220,7 +220,7 @@ enumeration.
 Tables
 ~~~~~~
 
-Enumeration of the 927 entries of T0 to T4 shows that each entry differs from
+Enumeration of the 928 entries of T0 to T4 shows that each entry differs from
 2^40 times its exact factor by at most 1/2 (no entry is a tie, and entry 0 of
 each table is exactly 2^40). Every factor is at most 1 in units of 2^40.
 

@@ -1,0 +1,146 @@
+Nonlinear unit testbench
+========================
+
+Stimulus files
+--------------
+
+Every case of the nonlinear unit is turned by ``dv/nlu/model/gen.py CASE.json
+OUTDIR`` into ``OUTDIR/stim.txt``, which the testbench reads at start. The
+format is that of the convolution engine's stimulus file (see the engine's
+testbench document, section "Stimulus file"): plain text, one directive per
+line, ``#`` lines are comments, numbers are hexadecimal without a prefix
+except where marked decimal, and byte strings are runs of hex digits in
+ascending address order, at most 256 bytes a line. The directives below keep
+their engine meaning unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Directive
+     - Meaning
+   * - ``seed D``
+     - Seed of the memory model's random choices (decimal).
+   * - ``rd_latency MIN MAX``, ``wr_latency MIN MAX``
+     - Read latency and write-response latency per burst, drawn uniformly
+       (decimal cycles).
+   * - ``stall P``
+     - Percent probability per cycle of stalling each AR, AW, R and W
+       handshake (decimal).
+   * - ``timeout N``
+     - Watchdog limit in cycles (decimal).
+   * - ``error LO HI KIND RESP``
+     - Bursts that touch a byte of the closed range LO to HI get RESP
+       (``slverr`` or ``decerr``). KIND is ``read``, ``write`` or ``both``.
+       A read burst touches every byte of the 16-byte words it covers.
+   * - ``mem ADDR BYTES``
+     - Initial memory content.
+   * - ``desc W0 ... W11``
+     - The twelve staging registers ``D_IN_BASE``, ``D_OUT_BASE``,
+       ``D_IN_ROW_PITCH``, ``D_IN_CH_PITCH``, ``D_OUT_ROW_PITCH``,
+       ``D_OUT_CH_PITCH``, ``D_SHAPE``, ``D_CHANNELS``, ``D_FUNC``,
+       ``D_SCALE``, ``D_OUT_ZERO`` and ``D_TAG``, in this order, written and
+       then pushed with a write to ``PUSH``. Descriptors are numbered from 0
+       in file order, refused ones included.
+   * - ``push_expect refused CODE [keep]``
+     - The preceding push must answer with ``pslverr`` and ``ERR_CHECK`` must
+       read CODE (decimal). For codes 3 to 9 ``ERR_STATUS.MALFORMED`` and
+       ``IRQ_STATUS.ERROR`` must be set. For codes 1 and 2 ``ERR_STATUS`` and
+       ``IRQ_STATUS.ERROR`` must keep the values they had before the push.
+       The testbench then clears ``ERR_STATUS``, unless ``keep`` is given,
+       in which case the next push finds it set.
+   * - ``hold_records``
+     - Stop popping records until the next ``wait_idle``. That ``wait_idle``
+       waits until ``STATUS.PENDING`` is zero, then pops and matches the held
+       records and resumes popping. A push refused with check 2 is expected
+       only under ``hold_records``.
+   * - ``out ADDR BYTES``
+     - Expected final memory content. Each of these bytes must be written
+       exactly once.
+   * - ``may_write LO HI``
+     - Bytes in the closed range may be written any number of times with any
+       value.
+   * - ``out_ok TAG ADDR BYTES``
+     - Expected final content of the output of descriptor TAG, checked only
+       when its record is OK. A ``may_write`` range covers the bytes.
+   * - ``record TAG CAUSE SAT``
+     - The next expected record: tag, cause (decimal) and saturation count
+       (decimal). SAT is exact, and ``-`` leaves it unchecked. The generator
+       gives an exact count for OK records, zero for CANCELLED records and
+       ``-`` for SLVERR, DECERR and ABORTED records, whose counts the
+       specification leaves open.
+   * - ``record_abort TAG SAT``
+     - The next record belongs to a descriptor that an abort can reach. It
+       is OK with count SAT (decimal), ABORTED with any count, or CANCELLED
+       with count zero. Within the run of ``record_abort`` lines before a
+       ``wait_idle`` the causes never go back in the order OK, ABORTED,
+       CANCELLED.
+   * - ``errors STATUS DESC ADDR``
+     - ``ERR_STATUS``, ``ERR_DESC`` and ``ERR_ADDR`` when the block is idle
+       at the next ``wait_idle`` or at the end, before the testbench clears
+       them. ADDR is a number, or ``burst`` for the address of a burst that
+       got an error response since the last ``wait_idle`` (exactly that
+       address when only one burst did).
+   * - ``errors_abort``
+     - The same registers after an abort whose reach depends on timing. When
+       every record of the ``record_abort`` run is OK, ``ERR_STATUS`` must
+       be zero. Otherwise ``ERR_STATUS`` must be 0x20, ``ERR_DESC`` must
+       hold the tag of the first record that is not OK, with cause 5 when
+       that record is ABORTED, and ``ERR_ADDR`` must be zero.
+   * - ``error_bursts N``
+     - The next SLVERR or DECERR record must find exactly N bursts with an
+       error response since the last ``wait_idle`` (decimal).
+   * - ``abort_at N``
+     - Write ``CTRL.ABORT`` N cycles after the last push (decimal).
+   * - ``abort_in_burst N``
+     - Wait N cycles after the last push, then write ``CTRL.ABORT`` in the
+       first cycle in which a write burst has sent some but not all of its
+       beats, or after 200,000 cycles without one.
+   * - ``reset_at N``
+     - Hold ``rst_n`` low for 2 to 12 cycles from N cycles after the last
+       push. Every descriptor pushed since the last ``wait_idle`` is lost
+       and has no record line.
+   * - ``wait_idle``
+     - Wait until every accepted descriptor has its record and the block is
+       idle, check the ``errors`` line if any, then clear ``ERR_STATUS`` and
+       ``IRQ_STATUS``.
+   * - ``beat_cycles_max I F CH``
+     - ``REC_CYCLES`` of descriptor I must be at most F (decimal fraction)
+       times the beats that descriptor I moves on channel CH, ``R`` or
+       ``W``. The monitor counts the R beats of bursts in the 16-byte words
+       of the descriptor's input range and the W beats of bursts in the
+       words of its output range.
+   * - ``gap_max I J N CH``
+     - On the busier data channel of descriptor J, the cycles without a
+       beat between the last beat of descriptor I and the first beat of
+       descriptor J must be at most N (decimal). The channel is given as for
+       ``beat_cycles_max`` by a fourth token, ``R`` or ``W``.
+   * - ``gap_min I J N``
+     - The cycles between the last B response of descriptor I and the first
+       AR of descriptor J must be at least N (decimal). J reads I's output.
+
+A case that runs descriptors on the same memory follows the specification's
+ordering. Every ``out`` byte is the value after the last descriptor that
+writes it, and a byte written by two descriptors of the file is also inside a
+``may_write`` range. Output bytes that two elements of one descriptor share
+(16-bit output under pitches that overlap) are given by ``may_write`` alone.
+The output of a descriptor that does not complete OK is a ``may_write``
+range from the first to the last byte of its output range.
+
+A push refused with check 1 while the expected record at its place has cause
+CANCELLED stands for that record, as in the engine's testbench. An abort
+while nothing is pending does nothing in this block, so unlike the engine an
+idle abort is not followed by a refusal with check 1. The ``keep`` form of
+``push_expect`` gives check 1 instead.
+
+Every ``out`` byte must be written exactly once, and every write outside the
+``out`` and ``may_write`` bytes fails the test. A read may touch any byte of
+a 16-byte word that holds an input byte of an accepted descriptor.
+
+The generator checks its own expectations before it writes the file. Every
+unsaturated output must lie within 1/2 + ε of the exact value f·2^Q + ZY,
+with ε of the specification's error bound for the function, Q and vector
+length, and a saturated output must be the clamp value with the exact value
+at or beyond the clamp less 1/2 + ε. A case that breaks the bound fails
+generation, and the generator prints the largest distance found per
+descriptor.

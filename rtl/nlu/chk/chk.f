@@ -1,0 +1,1 @@
+gw_nlu_eval_chk.sv

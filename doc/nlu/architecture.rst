@@ -199,6 +199,97 @@ A run is cut into commands whose output fits an output buffer slot.
    * - SOFTMAX_C on a 1×1 map with ``ICP`` = 1 and ``OCP`` = b
      - One linear vector of C elements on the SOFTMAX_S path.
 
+Evaluator
+---------
+
+gw_nlu_eval is built from three pipelines that never stall: the exponential
+(gw_nlu_exp), the reciprocal (gw_nlu_recip) and the ratio (gw_nlu_ratio). A
+table fill issues one index per cycle into three argument stages ahead of the
+exponential, and every later stage is a fixed delay, so the entries of a fill
+are written in index order. The pipelines compute exactly the arithmetic of
+"Evaluation" in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Stage
+     - Cycles
+     - Work
+   * - Argument
+     - 3
+     - D = x − ``ZX`` and its magnitude, or d for softmax. The product P
+       of M and the magnitude. U = P·2^(31−K), or P·2^(32−K) for TANH, and
+       the test U ≥ 2^36.
+   * - gw_nlu_exp
+     - 14
+     - T0 and T1 read. Four product steps of three cycles. The final
+       rounding to units of 2^−36, or 0 when U ≥ 2^36.
+   * - Fraction
+     - 1
+     - S = 2^36 + E and the numerator N of SIGMOID or TANH.
+   * - gw_nlu_recip
+     - 15
+     - e and Mn. 3·Mn. Thirteen radix-4 restoring division steps.
+   * - gw_nlu_ratio
+     - 5
+     - A = N >> (e − 2). Four 13 × 13 partial products of A·R. Their sum P.
+       The rounding at bit 50 − Q. Sign, ``ZY`` and clamp.
+   * - Write
+     - 1
+     - Entry register on ``gw_nlu_twrite_if``.
+
+A product step of the exponential cuts the 41-bit table factor into four
+digits of 11 bits. Its first cycle forms the four 41 × 11 partial products,
+the second adds them in pairs, and the third adds the two pairs and 2^39 and
+keeps bits 80 to 40. The table of each step is read in the cycle before the
+step from the chunk fields carried along the pipeline. The tables are
+constant logic in gw_nlu_exp_tables, which dv/nlu/bound/gen_exp_tables.py
+generates with mpmath at 60 digits.
+
+The reciprocal divides 2^48 by Mn two quotient bits per stage. Each stage
+compares four times the remainder with Mn, 2·Mn and 3·Mn in parallel and
+keeps the largest multiple that fits, so R is the exact floor for every Mn
+and no correction step is needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Operation
+     - Latency
+   * - SIGMOID or TANH fill
+     - ``done`` 296 cycles after the request handshake, without sums
+   * - SOFTMAX_C or SOFTMAX_S fill
+     - ``done`` 275 cycles after the request handshake
+   * - Reciprocal
+     - ``res_valid`` 15 cycles after the sum handshake
+   * - gw_nlu_ratio alone
+     - ``out_valid`` 5 cycles after ``in_valid`` (``RATIO_STAGES``)
+
+Fills run one at a time. ``req_ready`` is high while no fill is under way.
+The cycle after the request handshake, ``set_ready`` of the requested set is
+low, and the cycle after the write of entry 255, ``done`` pulses, the set's
+``set_ready`` rises and ``req_ready`` returns. Both ``set_ready`` bits are
+low after reset and after ``flush``, and a flush abandons the fill under way
+and every reciprocal in flight.
+
+The reciprocal pipeline takes one input per cycle. A SIGMOID or TANH entry
+that reaches the fraction stage always takes it, and ``sum_ready`` is low in
+that cycle. While ``sum_valid`` is high such a fill issues an index only
+every other cycle, so the sums get every other slot once the entries issued
+before them have passed. A softmax fill does not use the reciprocal or ratio
+pipelines, and the sums run at full rate beside it. The ratio pipeline of
+gw_nlu_eval serves the fills only.
+
+``make nlu-bound`` runs the model's enumerations against 60-digit values and
+then the evaluator's unit tests against the model's stage functions. They
+compare all 928 entries of T0 to T4 and the reciprocal of every Mn from 2^23
+to 2^24 − 1. The exponential, the ratio and the table fills take arguments
+from domains far too wide to enumerate (2^36 exponential arguments, and
+numerators, denominators and output formats for the ratio), so they are
+compared on corner arguments and random draws only.
+
 Stores
 ------
 
@@ -219,3 +310,7 @@ Stores
    * - Output buffer
      - 8 slots × 64 words × 32 bytes
      - One single-port RAM per slot behind gw_ram_sp.
+   * - Exponential tables
+     - 928 entries × 41 bits, constant
+     - Logic in gw_nlu_exp_tables, one case statement per table, each read
+       by its own product step.

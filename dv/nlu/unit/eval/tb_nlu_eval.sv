@@ -346,6 +346,7 @@ module tb_nlu_eval;
   int fills_checked = 0;
   int fill_start = 0;
   longint fill_cycles[4];
+  int fill_fastest[4] = '{default: 0};
   int fill_count[4];
 
   logic [SUM_W-1:0] sum_pool[$];
@@ -445,6 +446,9 @@ module tb_nlu_eval;
       error($sformatf("fill %0d: set_ready low at done", r));
     end
     fill_cycles[fill_reqs[r].func] += cycle - fill_start;
+    if (fill_fastest[fill_reqs[r].func] == 0 || cycle - fill_start < fill_fastest[fill_reqs[r].func]) begin
+      fill_fastest[fill_reqs[r].func] = cycle - fill_start;
+    end
     fill_count[fill_reqs[r].func]++;
     fills_checked++;
   endtask
@@ -565,8 +569,8 @@ module tb_nlu_eval;
              fills_checked, res_checked, GROUPS);
     for (int f = 0; f < 4; f++) begin
       if (fill_count[f] != 0) begin
-        $display("eval: function %0d, %0d fills, %0d cycles each on average", f, fill_count[f],
-                 fill_cycles[f] / fill_count[f]);
+        $display("eval: function %0d, %0d fills, %0d cycles on average, %0d at the fastest", f,
+                 fill_count[f], fill_cycles[f] / fill_count[f], fill_fastest[f]);
       end
     end
   endtask

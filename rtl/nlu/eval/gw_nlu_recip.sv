@@ -55,7 +55,7 @@ module gw_nlu_recip
     end
   end
 
-  // normalization: e = max(bitlen(S), 37) - 24
+  // normalization
   always_comb begin
     norm_in = NORM_W'(NORM_MIN);
     for (int b = NORM_BIT; b < SUM_W; b++) begin

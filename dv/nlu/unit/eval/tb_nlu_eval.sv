@@ -8,6 +8,8 @@ module tb_nlu_eval;
   localparam int FLUSH_REQ = 9;
   localparam int FLUSH_AFTER = 100;
   localparam int TIMEOUT = 50_000_000;
+  localparam int POINTWISE_FILL_CYCLES = 296;
+  localparam int SOFTMAX_FILL_CYCLES = 275;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -445,6 +447,13 @@ module tb_nlu_eval;
     if (!twrite.set_ready[fill_reqs[r].tset]) begin
       error($sformatf("fill %0d: set_ready low at done", r));
     end
+    if (r == 0 && cycle - fill_start != POINTWISE_FILL_CYCLES) begin
+      error($sformatf("first fill took %0d cycles without sums", cycle - fill_start));
+    end
+    if (fill_reqs[r].func inside {FUNC_SOFTMAX_C, FUNC_SOFTMAX_S}
+        && cycle - fill_start != SOFTMAX_FILL_CYCLES) begin
+      error($sformatf("softmax fill %0d took %0d cycles", r, cycle - fill_start));
+    end
     fill_cycles[fill_reqs[r].func] += cycle - fill_start;
     if (fill_fastest[fill_reqs[r].func] == 0 || cycle - fill_start < fill_fastest[fill_reqs[r].func]) begin
       fill_fastest[fill_reqs[r].func] = cycle - fill_start;
@@ -524,9 +533,9 @@ module tb_nlu_eval;
           fill_start = cycle;
         end
 
-        // sums, valid held until taken
-        if (sum_items.size() == 0 && groups_left > 0 && $urandom_range(0, 99) == 0) begin
-          new_group();
+        // sums, valid held until taken, once the first fill has run alone
+        if (sum_items.size() == 0 && groups_left > 0 && fills_checked != 0) begin
+          if ($urandom_range(0, 99) == 0) new_group();
         end
         if (!recip.sum_valid && sum_items.size() != 0 && $urandom_range(0, 9) < 7) begin
           recip.sum_valid = 1'b1;
@@ -599,10 +608,10 @@ module tb_nlu_eval;
       run_eval();
     join
     repeat (40) @(negedge clk);
-    $display("exp: %0d arguments compared", exp_checked);
+    $display("exp: %0d corner and random arguments compared, the domain is sampled", exp_checked);
     $display("recip: %0d mantissas from 2^23 to 2^24-1 and %0d sums compared", mant_checked,
              sum_checked);
-    $display("ratio: %0d cases compared", ratio_checked);
+    $display("ratio: %0d corner and random cases compared, the domain is sampled", ratio_checked);
     if (exp_checked != exp_sent) error("exp results missing");
     if (mant_checked != MANT_COUNT || sum_checked != div_sent) error("reciprocals missing");
     if (ratio_expected.size() != 0) error("ratio results missing");

@@ -156,8 +156,8 @@ Reciprocals (``gw_nlu_recip_if``)
 After the last SUM beat of a group, gw_nlu_reduce sends the sums of slots 0
 to ``group_slots`` − 1 of the set, and gw_nlu_eval returns e and R of each in
 the same order. A slot that no beat touched has sum 0, and its result is
-never used. Table fills and reciprocals share the ratio and reciprocal
-pipelines of gw_nlu_eval, which takes them in turns.
+never used. Table fills and reciprocals share the reciprocal pipeline of
+gw_nlu_eval, which takes them in turns.
 
 Output buffer slots
 ~~~~~~~~~~~~~~~~~~~

@@ -239,9 +239,9 @@ are written in index order. The pipelines compute exactly the arithmetic of
      - 1
      - Entry register on ``gw_nlu_twrite_if``.
 
-A product step of the exponential cuts the 41-bit table factor into four
-digits of 11 bits. Its first cycle forms the four 41 × 11 partial products,
-the second adds them in pairs, and the third adds the two pairs and 2^39 and
+A product step of the exponential cuts the 41-bit table factor into six
+digits of 7 bits. Its first cycle forms the six 41 × 7 partial products, the
+second adds them in pairs, and the third adds the three pairs and 2^39 and
 keeps bits 80 to 40. The table of each step is read in the cycle before the
 step from the chunk fields carried along the pipeline. The tables are
 constant logic in gw_nlu_exp_tables, which dv/nlu/bound/gen_exp_tables.py

@@ -9,8 +9,9 @@ module gw_nlu_exp_step
     output logic [CHAIN_W-1:0] product_out
 );
 
-  localparam int DIGIT_W = 11;
+  localparam int DIGIT_W = 7;
   localparam int DIGITS = (CHAIN_W + DIGIT_W - 1) / DIGIT_W;
+  localparam int PAIRS = DIGITS / 2;
   localparam int PARTIAL_W = CHAIN_W + DIGIT_W;
   localparam int PAIR_W = PARTIAL_W + DIGIT_W;
   localparam int FULL_W = 2 * CHAIN_W;
@@ -18,8 +19,7 @@ module gw_nlu_exp_step
 
   logic [DIGITS*DIGIT_W-1:0] factor_wide;
   logic [DIGITS-1:0][PARTIAL_W-1:0] partial;
-  logic [PAIR_W-1:0] pair_low;
-  logic [PAIR_W-1:0] pair_high;
+  logic [PAIRS-1:0][PAIR_W-1:0] pair;
   logic [FULL_W-1:0] total;
 
   assign factor_wide = (DIGITS * DIGIT_W)'(factor);
@@ -33,12 +33,14 @@ module gw_nlu_exp_step
 
   // digit pairs
   always_ff @(posedge clk) begin
-    pair_low  <= PAIR_W'(partial[0]) + (PAIR_W'(partial[1]) << DIGIT_W);
-    pair_high <= PAIR_W'(partial[2]) + (PAIR_W'(partial[3]) << DIGIT_W);
+    for (int p = 0; p < PAIRS; p++) begin
+      pair[p] <= PAIR_W'(partial[2*p]) + (PAIR_W'(partial[2*p+1]) << DIGIT_W);
+    end
   end
 
   // sum, rounded half up to units of 2^-40
-  assign total = FULL_W'(pair_low) + (FULL_W'(pair_high) << (2 * DIGIT_W)) + HALF;
+  assign total = FULL_W'(pair[0]) + (FULL_W'(pair[1]) << (2 * DIGIT_W))
+      + (FULL_W'(pair[2]) << (4 * DIGIT_W)) + HALF;
 
   always_ff @(posedge clk) begin
     product_out <= CHAIN_W'(total >> CHAIN_FRAC);

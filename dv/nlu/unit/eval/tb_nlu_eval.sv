@@ -310,7 +310,7 @@ module tb_nlu_eval;
     end
   end
 
-  // whole evaluator: table fills with reciprocal requests and one flush
+  // whole evaluator, with table fills, sums and one flush
   gw_nlu_eval_if eval_bus ();
   gw_nlu_twrite_if twrite ();
   gw_nlu_recip_if recip ();

@@ -585,7 +585,7 @@ module tb_nlu_eval;
   endtask
 
   initial begin
-    if (!$value$plusargs("vectors=%s", dir)) dir = "build/nlu_eval/vectors";
+    if (!$value$plusargs("vectors=%s", dir)) dir = "build/nlu_eval/vectors_s1";
     rst_n = 1'b0;
     exp_in_valid = 1'b0;
     div_in_valid = 1'b0;

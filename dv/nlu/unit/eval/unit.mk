@@ -3,8 +3,8 @@ PYTHON ?= python3
 
 NLU_EVAL_BUILD := $(ROOT)/build/nlu_eval
 NLU_EVAL_SRC := $(ROOT)/dv/nlu/unit/eval
-NLU_EVAL_VECTORS := $(NLU_EVAL_BUILD)/vectors
 NLU_EVAL_SEED ?= 1
+NLU_EVAL_VECTORS := $(NLU_EVAL_BUILD)/vectors_s$(NLU_EVAL_SEED)
 NLU_EVAL_SOURCES := \
 	$(ROOT)/rtl/pkg/gw_pkg.sv \
 	$(ROOT)/rtl/nlu/pkg/gw_nlu_pkg.sv \

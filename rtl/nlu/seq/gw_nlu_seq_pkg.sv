@@ -19,9 +19,13 @@ package gw_nlu_seq_pkg;
   localparam int PIECE_W = $clog2(PIECE_BYTES + 1);
   localparam int WPR_W = $clog2(OSLOT_WORDS + 1);
 
-  // softmax groups
+  // softmax groups, and the input of one group at 16-bit output
   localparam int GROUP_CHANS = VSLOTS;
-  localparam int GROUP_CHANS_SHIFT = $clog2(GROUP_CHANS);
+`ifdef GW_NLU_GROUP_BYTES_WIDE
+  localparam int GROUP_BYTES_WIDE = `GW_NLU_GROUP_BYTES_WIDE;
+`else
+  localparam int GROUP_BYTES_WIDE = 8192;
+`endif
 
   // element counts: a run covers at most the whole tensor
   localparam int RUN_W = $clog2(CH_MAX) + 2 * $clog2(MAP_MAX) + 1;

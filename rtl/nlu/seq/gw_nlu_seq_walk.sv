@@ -35,6 +35,7 @@ module gw_nlu_seq_walk
     W_IDLE,
     W_SHAPE,
     W_MODE,
+    W_FIT,
     W_BAND,
     W_GROUP,
     W_SLOTS,
@@ -66,6 +67,15 @@ module gw_nlu_seq_walk
   walk_mode_e mode;
   logic inner_rows;
   logic [MAP_W:0] band;
+  logic [SLOT_W:0] group_size;
+  logic [SLOT_W:0] fit_max;
+  logic [$clog2(SLOT_W+1)-1:0] fit_bit;
+  logic [SLOT_W:0] fit_try;
+  logic [RUN_W-1:0] fit_unit;
+  logic [RUN_W+SLOT_W:0] fit_bytes;
+  logic [RUN_W+SLOT_W:0] fit_bytes_try;
+  logic fit_fits;
+  logic fit_skip;
   logic [ADDR_W-1:0] group_in_step;
   logic [ADDR_W-1:0] group_out_step;
   logic [SLOT_W:0] row_slot_step;
@@ -167,6 +177,9 @@ module gw_nlu_seq_walk
           && (d.height == MAP_W'(1) || (d.in_row_pitch == ADDR_W'(pixel_row_bytes)
           && d.out_row_pitch == ADDR_W'(pixel_row_bytes) << d.out16));
       band <= band_rows((MAP_W - LANE_IDX_W + 1)'(padded_width[MAP_W-1:LANE_IDX_W]));
+      fit_skip <= !d.out16 || (d.func == FUNC_SOFTMAX_C && !classifier && rows_run)
+          || (d.func == FUNC_SOFTMAX_S && !rows_run && d.channels != CH_W'(1)
+          && (d.height == MAP_W'(1) || d.in_row_pitch > d.in_ch_pitch));
     end
 
     if (state == W_BAND) begin
@@ -178,13 +191,14 @@ module gw_nlu_seq_walk
         mode <= WALK_ROWS;
       end
       if (per_lane) begin
-        group_in_step <= ADDR_W'(band) * d.in_row_pitch;
-        group_out_step <= ADDR_W'(band) * d.out_row_pitch;
-        inner_rows <= d.channels == CH_W'(1) || (band != (MAP_W + 1)'(1) && d.height != MAP_W'(1)
+        group_in_step <= ADDR_W'(group_size) * d.in_row_pitch;
+        group_out_step <= ADDR_W'(group_size) * d.out_row_pitch;
+        inner_rows <= d.channels == CH_W'(1) || (group_size != (SLOT_W + 1)'(1)
+            && d.height != MAP_W'(1)
             && d.in_row_pitch <= d.in_ch_pitch);
       end else begin
-        group_in_step <= d.in_ch_pitch << GROUP_CHANS_SHIFT;
-        group_out_step <= d.out_ch_pitch << GROUP_CHANS_SHIFT;
+        group_in_step <= ADDR_W'(group_size) * d.in_ch_pitch;
+        group_out_step <= ADDR_W'(group_size) * d.out_ch_pitch;
         inner_rows <= d.channels == CH_W'(1) || (d.height != MAP_W'(1)
             && d.in_row_pitch <= d.in_ch_pitch);
       end
@@ -196,11 +210,11 @@ module gw_nlu_seq_walk
   // group geometry
   always_comb begin
     if (per_lane) begin
-      group_rows  = (band < rows_left) ? band : rows_left;
+      group_rows  = ((MAP_W + 1)'(group_size) < rows_left) ? (MAP_W + 1)'(group_size) : rows_left;
       group_chans = COUNT_W'(d.channels);
     end else if (per_row && !classifier) begin
       group_rows  = (MAP_W + 1)'(d.height);
-      group_chans = (chans_left > COUNT_W'(GROUP_CHANS)) ? COUNT_W'(GROUP_CHANS) : chans_left;
+      group_chans = (chans_left > COUNT_W'(group_size)) ? COUNT_W'(group_size) : chans_left;
     end else begin
       group_rows  = (MAP_W + 1)'(d.height);
       group_chans = COUNT_W'(d.channels);
@@ -208,6 +222,13 @@ module gw_nlu_seq_walk
   end
 
   assign group = use_prev ? prev : cur;
+
+  // largest group under the byte limit, one bit a cycle
+  assign fit_max = per_lane ? (SLOT_W + 1)'(band) : (SLOT_W + 1)'(GROUP_CHANS);
+  assign fit_unit = per_lane ? RUN_W'(pixel_row_bytes) : RUN_W'(plane_bytes);
+  assign fit_try = group_size | ((SLOT_W + 1)'(1) << fit_bit);
+  assign fit_bytes_try = fit_bytes + ((RUN_W + SLOT_W + 1)'(fit_unit) << fit_bit);
+  assign fit_fits = fit_try <= fit_max && fit_bytes_try <= (RUN_W + SLOT_W + 1)'(GROUP_BYTES_WIDE);
 
   // pass geometry
   assign out_run_bytes = (RUN_W + 1)'(run_bytes) << wide_out;
@@ -292,7 +313,36 @@ module gw_nlu_seq_walk
 
         W_SHAPE: state <= W_MODE;
 
-        W_MODE: state <= W_BAND;
+        W_MODE: begin
+          fit_bit <= $clog2(SLOT_W+1)'(SLOT_W);
+          fit_bytes <= '0;
+          group_size <= '0;
+          state <= W_FIT;
+        end
+
+        // At 16-bit output an OUT pass writes twice what it reads, and the output slots can
+        // hold only so much of it. Groups are cut so that one OUT pass fits the slots, which
+        // lets its writes run under the next group's reads. Where the group sets the length
+        // of a contiguous read (planar bands, channel groups of a row-interleaved tensor) the
+        // group is left whole, because shorter reads cost more than the writes.
+        W_FIT: begin
+          if (fit_skip) begin
+            group_size <= fit_max;
+            state <= W_BAND;
+          end else begin
+            if (fit_fits) begin
+              group_size <= fit_try;
+              fit_bytes <= fit_bytes_try;
+            end
+            fit_bit <= fit_bit - 1'b1;
+            if (fit_bit == '0) begin
+              state <= W_BAND;
+              if (!fit_fits && group_size == '0) begin
+                group_size <= (SLOT_W + 1)'(1);
+              end
+            end
+          end
+        end
 
         W_BAND: begin
           rows_left <= (MAP_W + 1)'(d.height);

@@ -1,0 +1,1 @@
+gw_nlu_seq_chk.sv

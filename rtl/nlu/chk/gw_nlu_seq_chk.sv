@@ -1,0 +1,167 @@
+module gw_nlu_seq_chk
+  import gw_pkg::*;
+  import gw_nlu_pkg::*;
+  import gw_nlu_seq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // handshakes
+    input logic desc_valid,
+    input logic desc_ready,
+    input logic [LAYER_W-1:0] desc_layer,
+    input logic [LAYER_W-1:0] next_layer,
+    input logic rd_valid,
+    input logic rd_ready,
+    input rd_req_t rd_req,
+    input logic cmd_valid,
+    input logic cmd_ready,
+    input nlu_cmd_t cmd,
+    input logic wr_valid,
+    input logic wr_ready,
+    input wr_req_t wr_req,
+    input logic wr_across,
+    input logic wr_src_done,
+    input logic wr_done,
+    input logic eval_valid,
+    input logic eval_ready,
+    input nlu_table_req_t eval_req,
+    input logic [LAYER_W-1:0] fill_layer,
+
+    // commands
+    input logic issue_fire,
+    input issue_t issue,
+    input logic slot_take,
+    input logic [OSLOT_W-1:0] slot_next,
+    input logic [OSLOTS-1:0] slot_busy,
+    input logic src_valid,
+    input logic done_fifo_valid,
+
+    // retirements
+    input logic retire_valid,
+    input logic [LAYER_W-1:0] retire_layer,
+    input nlu_pass_e retire_pass,
+    input logic retire_take,
+    input pending_t retire_entry,
+
+    // drain and records
+    input logic [QUEUE_DEPTH-1:0] squash,
+    input logic draining,
+    input logic quiet,
+    input logic done_valid,
+    input logic [LAYER_W-1:0] done_layer
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  logic [ROW_BYTES_W:0] out_row_bytes;
+  logic [ROW_BYTES_W-4:0] out_row_words;
+
+  assign out_row_bytes = (ROW_BYTES_W + 1)'(issue.cmd.row_bytes) << issue.cmd.out16;
+  assign out_row_words = out_row_bytes[ROW_BYTES_W:5] + (ROW_BYTES_W - 3)'(out_row_bytes[4:0] != '0);
+
+  // requests hold until taken
+  assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_req));
+  assert property (cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd));
+  assert property (wr_valid && !wr_ready |=> wr_valid && $stable(wr_req) && $stable(wr_across));
+  assert property (eval_valid && !eval_ready |=> eval_valid && $stable(eval_req));
+
+  // descriptors arrive with consecutive layer numbers
+  assert property (desc_valid && desc_ready |-> desc_layer == next_layer);
+
+  // every command goes out with its read, with the same rows
+  assert property (issue_fire |-> issue.rd.layer == issue.cmd.layer && issue.rd.rows == issue.cmd.rows
+                   && issue.rd.row_bytes == issue.cmd.row_bytes && issue.rd.client == CLIENT_ACT);
+  assert property (issue_fire |-> issue.cmd.rows != '0 && issue.cmd.row_bytes != '0);
+  assert property (issue_fire && issue.cmd.per_lane |->
+      issue.cmd.slot_base[LANE_IDX_W-1:0] == '0 && issue.cmd.slot_step[LANE_IDX_W-1:0] == '0);
+  assert property (issue_fire && issue.has_write |->
+      32'(issue.cmd.rows) * 32'(out_row_words) <= OSLOT_WORDS);
+  assert property (issue_fire |-> issue.has_write == (issue.cmd.pass inside {PASS_ELEM, PASS_OUT}));
+
+  // a slot is taken only while free, and by the command that names it
+  assert property (slot_take |-> !slot_busy[slot_next]);
+  assert property (slot_take |-> issue_fire && issue.cmd.oslot == slot_next);
+  assert property (issue_fire && issue.has_write |-> slot_take);
+
+  // nothing new for a squashed descriptor
+  assert property (issue_fire |-> !squash[issue.cmd.layer]);
+  assert property (eval_valid && !$past(eval_valid) |-> !squash[fill_layer]);
+  assert property (wr_valid && !$past(wr_valid) |-> !squash[wr_req.layer]);
+
+  // writes name word 0 of a slot's bank
+  assert property (wr_valid |-> !wr_across && wr_req.src[OBUF_LAW-1:0] == '0
+                   && 32'(wr_req.src[OBUF_AW-1:OBUF_LAW]) < OSLOTS);
+
+  // pulses of gw_dma always find their request
+  assert property (wr_src_done |-> src_valid);
+  assert property (wr_done |-> done_fifo_valid);
+
+  // retirements of live descriptors come in command order
+  assert property (retire_valid && !squash[retire_layer] |->
+      retire_take && retire_entry.layer == retire_layer && retire_entry.pass == retire_pass);
+
+  // squash only grows while draining, and the flush finds every queue empty
+  assert property (draining |=> (($past(squash) & ~squash) == '0));
+  assert property (disable iff (!rst_n) flush |-> quiet);
+
+  // one record per descriptor, in push order
+  logic [LAYER_W-1:0] record_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_next <= '0;
+    end else if (done_valid) begin
+      record_next <= done_layer + 1'b1;
+    end
+  end
+
+  assert property (done_valid |-> done_layer == record_next);
+
+endmodule
+
+bind gw_nlu_seq gw_nlu_seq_chk u_gw_nlu_seq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .desc_valid(desc.desc_valid),
+    .desc_ready(desc.desc_ready),
+    .desc_layer(desc.desc.layer),
+    .next_layer(next_layer),
+    .rd_valid(rd_req.valid),
+    .rd_ready(rd_req.ready),
+    .rd_req(rd_req.req),
+    .cmd_valid(cmd.valid),
+    .cmd_ready(cmd.ready),
+    .cmd(cmd.cmd),
+    .wr_valid(wr_req.valid),
+    .wr_ready(wr_req.ready),
+    .wr_req(wr_req.req),
+    .wr_across(wr_req.across),
+    .wr_src_done(wr_req.src_done),
+    .wr_done(wr_req.done),
+    .eval_valid(eval.req_valid),
+    .eval_ready(eval.req_ready),
+    .eval_req(eval.req),
+    .fill_layer(u_progress.fill_layer),
+    .issue_fire(issue_fire),
+    .issue(issue),
+    .slot_take(slot_take),
+    .slot_next(slot_next),
+    .slot_busy(slot_busy),
+    .src_valid(u_write.src_valid),
+    .done_fifo_valid(u_write.done_valid),
+    .retire_valid(retire.valid),
+    .retire_layer(retire.layer),
+    .retire_pass(retire.pass),
+    .retire_take(retire_take),
+    .retire_entry(retire_entry),
+    .squash(squash),
+    .draining(desc.draining),
+    .quiet(quiet),
+    .done_valid(desc.done_valid),
+    .done_layer(desc.done.layer)
+);

@@ -199,6 +199,76 @@ A run is cut into commands whose output fits an output buffer slot.
    * - SOFTMAX_C on a 1×1 map with ``ICP`` = 1 and ``OCP`` = b
      - One linear vector of C elements on the SOFTMAX_S path.
 
+Sequencer
+---------
+
+gw_nlu_seq holds up to four descriptors at once, told apart by the low two
+bits of their layer number, and walks them one after the other in push order.
+The next descriptor's walk starts as soon as the current one has issued its
+last command, its table fill has been accepted and its reads are free of
+hazards, so its reads follow the current ones without a gap. Descriptor
+completion, error and abort handling, squash bits, the flush and the records
+come from the engine's gw_seq_track, unchanged, with the saturation count
+summed from the retirements.
+
+Descriptor n uses table set n mod 2. Its fill is requested once the previous
+user of that set has retired every command, and none of its commands is
+issued before the fill request is accepted. Softmax groups alternate slot
+sets across descriptors as well as within one, so the first group of a
+descriptor takes the set after the last group of the previous one.
+
+A walk is a nest of up to two dimensions over runs of bytes that are
+contiguous in both tensors. The inner dimension is the one with the smaller
+input pitch, and a command takes consecutive rows of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Walk
+     - Used for
+     - Run and dimensions
+   * - Whole
+     - SIGMOID and TANH on a tensor that is one range in both tensors, and the
+       1×1 classifier case
+     - One run of C·H·W bytes.
+   * - Plane
+     - Rows contiguous in both tensors (``IRP`` = W and ``ORP`` = b·W, or H = 1)
+     - One run per channel, of the group's rows (a softmax band or all H
+       rows), over the channels.
+   * - Rows
+     - Every other tensor
+     - One run per row of W bytes, over the group's rows and channels.
+
+A run that fits an output slot is sent as commands of up to
+floor(64 / ceil(b'·length / 32)) rows, where b' is b for ELEM and OUT commands
+and 1 for MAX and SUM commands. A longer run is cut into pieces of 2,048/b'
+bytes, one row each. A command therefore has at most 64 rows, and a row has at
+most 2,048 bytes. The read request of a command has the inner dimension's
+input pitch, and its write request the output pitch.
+
+A SOFTMAX_C band has floor(32 / ceil(W / 16)) rows, so that it needs at most
+512 pixel slots. In the plane walk pixel p of the band is slot p, and in the
+rows walk pixel x of band row r is slot 16·ceil(W / 16)·r + x. A SOFTMAX_S
+group has up to 512 channels, channel c of the group in slot c. At 16-bit
+output an OUT pass writes twice as many bytes as it reads, so groups are cut
+to at most 8,192 input bytes, the largest that lets one OUT pass fit the
+output slots while the next group's reads go on. Planar SOFTMAX_C bands and
+channel groups of a SOFTMAX_S tensor walked row by row across channels keep
+their full size, because there the group also sets the length of each read.
+
+An ELEM or OUT command takes the lowest free output slot when it is issued.
+Its write request waits for the command's retirement and, when an older
+descriptor still held overlaps its output range, for that descriptor's
+completion. Write requests are issued in retirement order. The slot is freed
+at ``src_done``. A descriptor completes when it has issued its last command,
+every command has retired and every write request has given ``done``.
+
+After an error or an abort, gw_nlu_seq issues no command, read, write or fill
+for a squashed descriptor, drops the writes of squashed commands that retire,
+and waits until gw_dma is idle, its own request queues are empty and no table
+fill is in progress before the records are written and ``flush`` is pulsed.
+
 Stores
 ------
 

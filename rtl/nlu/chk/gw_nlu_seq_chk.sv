@@ -57,7 +57,7 @@ module gw_nlu_seq_chk
   endclocking
   default disable iff (!rst_n || flush);
 
-  logic [ROW_BYTES_W:0] out_row_bytes;
+  logic [  ROW_BYTES_W:0] out_row_bytes;
   logic [ROW_BYTES_W-4:0] out_row_words;
 
   assign out_row_bytes = (ROW_BYTES_W + 1)'(issue.cmd.row_bytes) << issue.cmd.out16;

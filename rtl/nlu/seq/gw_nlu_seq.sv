@@ -35,6 +35,7 @@ module gw_nlu_seq
   logic [NLU_PLANS-1:0] read_go;
   logic [NLU_PLANS-1:0] write_go;
   logic [NLU_PLANS-1:0] filled;
+  logic fill_idle;
 
   // commands
   logic slot_free;
@@ -186,7 +187,9 @@ module gw_nlu_seq
       .fill_valid(eval.req_valid),
       .fill_ready(eval.req_ready),
       .fill_req(eval.req),
+      .fill_done(eval.done),
       .filled(filled),
+      .fill_idle(fill_idle),
       .issue_fire(issue_fire),
       .issue_entry(issue_entry),
       .issue_room(issue_room),
@@ -233,7 +236,7 @@ module gw_nlu_seq
   );
 
   // the drain waits for every queue of requests this unit still holds
-  assign quiet = !rd_req.valid && !cmd.valid && !eval.req_valid && write_idle;
+  assign quiet = !rd_req.valid && !cmd.valid && fill_idle && write_idle;
 
   gw_seq_track u_track (
       .clk(clk),

@@ -31,7 +31,7 @@ module gw_nlu_seq_admit
     output nlu_desc_t [NLU_PLANS-1:0] descs,
 
     // hazards against older descriptors
-    input logic [NLU_PLANS-1:0] complete,
+    input  logic [NLU_PLANS-1:0] complete,
     output logic [NLU_PLANS-1:0] read_go,
     output logic [NLU_PLANS-1:0] write_go
 );
@@ -72,12 +72,23 @@ module gw_nlu_seq_admit
   // the new descriptor against every older one still held
   always_comb begin
     for (int q = 0; q < NLU_PLANS; q++) begin
-      read_meet[q] = ranges_meet(descs[q].out_base, descs[q].out_last,
-                                 descs[compare_plan].in_base, descs[compare_plan].in_last);
-      write_meet[q] = ranges_meet(descs[q].out_base, descs[q].out_last,
-                                  descs[compare_plan].out_base, descs[compare_plan].out_last)
-          || ranges_meet(descs[q].in_base, descs[q].in_last,
-                         descs[compare_plan].out_base, descs[compare_plan].out_last);
+      read_meet[q] = ranges_meet(
+        descs[q].out_base,
+        descs[q].out_last,
+        descs[compare_plan].in_base,
+        descs[compare_plan].in_last
+      );
+      write_meet[q] = ranges_meet(
+        descs[q].out_base,
+        descs[q].out_last,
+        descs[compare_plan].out_base,
+        descs[compare_plan].out_last
+      ) || ranges_meet(
+        descs[q].in_base,
+        descs[q].in_last,
+        descs[compare_plan].out_base,
+        descs[compare_plan].out_last
+      );
     end
   end
 
@@ -102,10 +113,10 @@ module gw_nlu_seq_admit
         planned[compare_plan] <= 1'b1;
         for (int q = 0; q < NLU_PLANS; q++) begin
           if (q != 32'(compare_plan)) begin
-            read_wait[compare_plan][q] <= read_meet[q] && alloc[q] && !release_mask[q];
+            read_wait[compare_plan][q]  <= read_meet[q] && alloc[q] && !release_mask[q];
             write_wait[compare_plan][q] <= write_meet[q] && alloc[q] && !release_mask[q];
           end else begin
-            read_wait[compare_plan][q] <= 1'b0;
+            read_wait[compare_plan][q]  <= 1'b0;
             write_wait[compare_plan][q] <= 1'b0;
           end
         end
@@ -113,11 +124,11 @@ module gw_nlu_seq_admit
 
       // a released descriptor stops blocking, and its entry may come back as a younger one
       if (release_valid) begin
-        alloc[release_plan] <= 1'b0;
+        alloc[release_plan]   <= 1'b0;
         planned[release_plan] <= 1'b0;
         for (int i = 0; i < NLU_PLANS; i++) begin
           if (!(compare && compare_plan == NLU_PLAN_W'(i))) begin
-            read_wait[i][release_plan] <= 1'b0;
+            read_wait[i][release_plan]  <= 1'b0;
             write_wait[i][release_plan] <= 1'b0;
           end
         end
@@ -127,7 +138,7 @@ module gw_nlu_seq_admit
 
   always_comb begin
     for (int i = 0; i < NLU_PLANS; i++) begin
-      read_go[i] = planned[i] && ((read_wait[i] & alloc & ~complete) == '0);
+      read_go[i]  = planned[i] && ((read_wait[i] & alloc & ~complete) == '0);
       write_go[i] = planned[i] && ((write_wait[i] & alloc & ~complete) == '0);
     end
   end

@@ -19,7 +19,9 @@ module gw_nlu_seq_progress
     output logic fill_valid,
     input logic fill_ready,
     output nlu_table_req_t fill_req,
+    input logic fill_done,
     output logic [NLU_PLANS-1:0] filled,
+    output logic fill_idle,
 
     // commands from the walker
     input logic issue_fire,
@@ -87,8 +89,8 @@ module gw_nlu_seq_progress
         logic sub_cmd;
         logic add_write;
         logic sub_write;
-        add_cmd = issue_fire && issue_entry.plan == NLU_PLAN_W'(p);
-        sub_cmd = retire_take && retire_entry.plan == NLU_PLAN_W'(p);
+        add_cmd   = issue_fire && issue_entry.plan == NLU_PLAN_W'(p);
+        sub_cmd   = retire_take && retire_entry.plan == NLU_PLAN_W'(p);
         add_write = add_cmd && issue_entry.has_write;
         sub_write = write_done && write_done_plan == NLU_PLAN_W'(p);
         if (alloc_valid && alloc_plan == NLU_PLAN_W'(p)) begin
@@ -182,6 +184,21 @@ module gw_nlu_seq_progress
   assign fill_start = !fill_valid && alloc[fill_plan] && descs[fill_plan].layer == fill_layer
       && !squash[fill_layer] && !set_held[fill_set];
   assign fill_take = fill_valid && fill_ready;
+
+  // fills accepted and not yet written, so that a drain ends with the tables at rest
+  logic [1:0] fills_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fills_open <= '0;
+    end else if (fill_take && !fill_done) begin
+      fills_open <= fills_open + 1'b1;
+    end else if (fill_done && !fill_take && fills_open != '0) begin
+      fills_open <= fills_open - 1'b1;
+    end
+  end
+
+  assign fill_idle = !fill_valid && (fills_open == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

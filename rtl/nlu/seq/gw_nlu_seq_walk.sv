@@ -21,8 +21,8 @@ module gw_nlu_seq_walk
     output logic slot_take,
 
     // commands
-    input logic issue_ready,
-    output logic issue_fire,
+    input  logic   issue_ready,
+    output logic   issue_fire,
     output issue_t issue,
 
     // end of a walk
@@ -66,7 +66,7 @@ module gw_nlu_seq_walk
   logic dense_interleaved;
   walk_mode_e mode;
   logic inner_rows;
-  logic [MAP_W:0] band;
+  logic [SLOT_W:0] band;
   logic [SLOT_W:0] group_size;
   logic [SLOT_W:0] fit_max;
   logic [$clog2(SLOT_W+1)-1:0] fit_bit;
@@ -176,7 +176,7 @@ module gw_nlu_seq_walk
           || (d.in_ch_pitch == ADDR_W'(d.width) && d.out_ch_pitch == ADDR_W'(d.width) << d.out16))
           && (d.height == MAP_W'(1) || (d.in_row_pitch == ADDR_W'(pixel_row_bytes)
           && d.out_row_pitch == ADDR_W'(pixel_row_bytes) << d.out16));
-      band <= band_rows((MAP_W - LANE_IDX_W + 1)'(padded_width[MAP_W-1:LANE_IDX_W]));
+      band <= (SLOT_W + 1)'(band_rows((MAP_W - LANE_IDX_W + 1)'(padded_width[MAP_W-1:LANE_IDX_W])));
       fit_skip <= !d.out16 || (d.func == FUNC_SOFTMAX_C && !classifier && rows_run)
           || (d.func == FUNC_SOFTMAX_S && !rows_run && d.channels != CH_W'(1)
           && (d.height == MAP_W'(1) || d.in_row_pitch > d.in_ch_pitch));
@@ -202,7 +202,7 @@ module gw_nlu_seq_walk
         inner_rows <= d.channels == CH_W'(1) || (d.height != MAP_W'(1)
             && d.in_row_pitch <= d.in_ch_pitch);
       end
-      row_slot_step <= per_lane ? (SLOT_W + 1)'(padded_width) : '0;
+      row_slot_step  <= per_lane ? (SLOT_W + 1)'(padded_width) : '0;
       chan_slot_step <= (SLOT_W + 1)'(per_row);
     end
   end
@@ -314,7 +314,7 @@ module gw_nlu_seq_walk
         W_SHAPE: state <= W_MODE;
 
         W_MODE: begin
-          fit_bit <= $clog2(SLOT_W+1)'(SLOT_W);
+          fit_bit <= $clog2(SLOT_W + 1)'(SLOT_W);
           fit_bytes <= '0;
           group_size <= '0;
           state <= W_FIT;
@@ -332,7 +332,7 @@ module gw_nlu_seq_walk
           end else begin
             if (fit_fits) begin
               group_size <= fit_try;
-              fit_bytes <= fit_bytes_try;
+              fit_bytes  <= fit_bytes_try;
             end
             fit_bit <= fit_bit - 1'b1;
             if (fit_bit == '0) begin
@@ -442,8 +442,9 @@ module gw_nlu_seq_walk
         W_SIZE: begin
           piece <= out_run_bytes > (RUN_W + 1)'(PIECE_BYTES);
           piece_bytes <= wide_out ? PIECE_W'(PIECE_BYTES / 2) : PIECE_W'(PIECE_BYTES);
-          rows_cmd <= (out_run_bytes > (RUN_W + 1)'(PIECE_BYTES)) ? WPR_W'(1)
-              : rows_per_slot(out_run_words);
+          rows_cmd <= (out_run_bytes > (RUN_W + 1)'(PIECE_BYTES)) ? WPR_W'(1) : rows_per_slot(
+              out_run_words
+          );
           state <= W_STRIDE;
         end
 
@@ -470,8 +471,8 @@ module gw_nlu_seq_walk
           if (issue_fire) begin
             first <= 1'b0;
             if (!piece_end) begin
-              cur_in <= cur_in + ADDR_W'(piece_bytes);
-              cur_out <= cur_out + ADDR_W'(PIECE_BYTES);
+              cur_in   <= cur_in + ADDR_W'(piece_bytes);
+              cur_out  <= cur_out + ADDR_W'(PIECE_BYTES);
               run_left <= run_left - RUN_W'(piece_bytes);
             end else if (!inner_end) begin
               cur_in <= row_in + step_in;

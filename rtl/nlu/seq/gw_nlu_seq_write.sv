@@ -132,8 +132,8 @@ module gw_nlu_seq_write
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       wr_valid <= 1'b0;
-      wr_req <= '0;
-      wr_slot <= '0;
+      wr_req   <= '0;
+      wr_slot  <= '0;
     end else begin
       if (handshake) begin
         wr_valid <= 1'b0;

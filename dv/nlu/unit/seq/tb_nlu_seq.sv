@@ -133,8 +133,8 @@ module tb_nlu_seq;
 
   // ranges and descriptors
   function automatic nlu_desc_t make_desc(nlu_func_e func, int c, int h, int w, bit out16,
-                                          int unsigned in_base, int unsigned out_base,
-                                          int in_style, int out_style);
+                                          int unsigned in_base, int unsigned out_base, int in_style,
+                                          int out_style);
     nlu_desc_t d;
     int b = out16 ? 2 : 1;
     d = '0;
@@ -154,40 +154,40 @@ module tb_nlu_seq;
     case (in_style)
       0: begin
         d.in_row_pitch = w;
-        d.in_ch_pitch = h * w;
+        d.in_ch_pitch  = h * w;
       end
       1: begin
-        d.in_ch_pitch = w;
+        d.in_ch_pitch  = w;
         d.in_row_pitch = c * w;
       end
       2: begin
         d.in_row_pitch = w + pick(1, 40);
-        d.in_ch_pitch = h * d.in_row_pitch + pick(0, 40);
+        d.in_ch_pitch  = h * d.in_row_pitch + pick(0, 40);
       end
       default: begin
-        d.in_ch_pitch = w + pick(1, 40);
+        d.in_ch_pitch  = w + pick(1, 40);
         d.in_row_pitch = c * d.in_ch_pitch + pick(0, 40);
       end
     endcase
     case (out_style)
       0: begin
         d.out_row_pitch = b * w;
-        d.out_ch_pitch = h * b * w;
+        d.out_ch_pitch  = h * b * w;
       end
       1: begin
-        d.out_ch_pitch = b * w;
+        d.out_ch_pitch  = b * w;
         d.out_row_pitch = c * b * w;
       end
       2: begin
         d.out_row_pitch = b * w + pick(1, 40);
-        d.out_ch_pitch = h * d.out_row_pitch + pick(0, 40);
+        d.out_ch_pitch  = h * d.out_row_pitch + pick(0, 40);
       end
       default: begin
-        d.out_ch_pitch = b * w + pick(1, 40);
+        d.out_ch_pitch  = b * w + pick(1, 40);
         d.out_row_pitch = c * d.out_ch_pitch + pick(0, 40);
       end
     endcase
-    d.in_last = d.in_base + (c - 1) * d.in_ch_pitch + (h - 1) * d.in_row_pitch + w - 1;
+    d.in_last  = d.in_base + (c - 1) * d.in_ch_pitch + (h - 1) * d.in_row_pitch + w - 1;
     d.out_last = d.out_base + (c - 1) * d.out_ch_pitch + (h - 1) * d.out_row_pitch + b * w - 1;
     return d;
   endfunction

@@ -303,7 +303,8 @@ module gw_nlu_seq
     desc.done.cause = track_done.cause;
     desc.done.err_addr = track_done.err_addr;
     desc.done.saturated = (track_done.cause == CAUSE_CANCELLED) ? '0 : record_saturated;
-    desc.done.cycles = track_done.active_cycles;
+    // the tracker counts to the cycle before the record, and REC_CYCLES counts to the record
+    desc.done.cycles = track_done.active_cycles + 1'b1;
   end
 
 endmodule

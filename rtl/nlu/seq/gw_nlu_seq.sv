@@ -73,12 +73,8 @@ module gw_nlu_seq
   logic [QUEUE_DEPTH-1:0] squash;
   logic flush;
   logic quiet;
-  logic track_done_valid;
-  logic [STAT_W-1:0] record_saturated;
 
-  // the engine's record also carries beat statistics, which this unit does not keep
   /* verilator lint_off UNUSEDSIGNAL */
-  done_t track_done;
   logic [$clog2(3)-1:0] rd_count;
   logic [$clog2(3)-1:0] cmd_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -238,7 +234,7 @@ module gw_nlu_seq
   // the drain waits for every queue of requests this unit still holds
   assign quiet = !rd_req.valid && !cmd.valid && fill_idle && write_idle;
 
-  gw_seq_track u_track (
+  gw_nlu_seq_track u_track (
       .clk(clk),
       .rst_n(rst_n),
       .cycle(desc.cycle),
@@ -248,27 +244,19 @@ module gw_nlu_seq
       .next_layer(next_layer),
       .desc_valid(desc.desc_valid),
       .alloc(alloc),
-      .plan_busy(admit_busy),
+      .admit_busy(admit_busy),
       .pop_enable(pop_enable),
       .take(take),
       .release_valid(release_valid),
       .release_plan(release_plan),
       .layer_complete(layer_complete),
       .layer_complete_plan(layer_complete_plan),
-      .beat_valid(1'b0),
-      .beat_layer('0),
-      .sat_valid(1'b0),
-      .sat_layer('0),
-      .sat_count('0),
+      .saturated(saturated),
       .abort(desc.abort_req),
       .dma_err_valid(dma_ctl.err_valid),
       .dma_err_layer(dma_ctl.err_layer),
       .dma_err_resp(dma_ctl.err_resp),
       .dma_err_addr(dma_ctl.err_addr),
-      .wgt_err_valid(1'b0),
-      .wgt_err_layer('0),
-      .param_err_valid(1'b0),
-      .param_err_layer('0),
       .write_err_valid(write_error),
       .write_err_layer(write_error_layer),
       .rd_idle(dma_ctl.rd_idle),
@@ -278,33 +266,12 @@ module gw_nlu_seq
       .flush(flush),
       .draining(desc.draining),
       .idle(desc.idle),
-      .done_valid(track_done_valid),
-      .done(track_done)
+      .done_valid(desc.done_valid),
+      .done(desc.done)
   );
 
   assign dma_ctl.squash = squash;
   assign cmd.squash = squash;
   assign cmd.flush = flush;
-
-  // records carry this unit's saturation sums, and a cancelled descriptor counts none
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      record_saturated <= '0;
-    end else begin
-      record_saturated <= release_valid ? saturated[release_plan] : '0;
-    end
-  end
-
-  assign desc.done_valid = track_done_valid;
-
-  always_comb begin
-    desc.done = '0;
-    desc.done.layer = track_done.layer;
-    desc.done.cause = track_done.cause;
-    desc.done.err_addr = track_done.err_addr;
-    desc.done.saturated = (track_done.cause == CAUSE_CANCELLED) ? '0 : record_saturated;
-    // the tracker counts to the cycle before the record, and REC_CYCLES counts to the record
-    desc.done.cycles = track_done.active_cycles + 1'b1;
-  end
 
 endmodule

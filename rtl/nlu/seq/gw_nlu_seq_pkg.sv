@@ -2,9 +2,13 @@ package gw_nlu_seq_pkg;
   import gw_pkg::*;
   import gw_nlu_pkg::*;
 
-  // descriptors held at once, shared with the engine's completion tracker
-  localparam int NLU_PLANS = gw_seq_pkg::PLANS;
-  localparam int NLU_PLAN_W = gw_seq_pkg::PLAN_W;
+  // descriptors held at once, told apart by the low bits of their layer number
+  localparam int NLU_PLANS = 4;
+  localparam int NLU_PLAN_W = $clog2(NLU_PLANS);
+
+  // cycles that gw_dma and the request queues stay idle before a drain ends
+  localparam int SETTLE_CYCLES = 4;
+  localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
   // commands issued and not yet retired
   localparam int RETIRE_DEPTH = 32;

@@ -1,6 +1,7 @@
   // expected outcome of each record: -1 any, else a cause
   int expect_cause[int];
   bit abort_seen = 0;
+  longint abort_time = -1;
   int records_ok = 0;
 
   function automatic bit is_classifier(desc_c item);
@@ -215,11 +216,22 @@
     want = expect_cause.exists(record_index) ? expect_cause[record_index] : int'(CAUSE_OK);
     record_index++;
     if (int'(desc.done.layer) != item.layer) fail("record out of order");
-    if (want == -1) begin
-      // abort: OK records, then one ABORT, then CANCELLED
-      if (abort_seen && desc.done.cause != CAUSE_CANCELLED) fail("record after the abort not CANCELLED");
-      if (!abort_seen && desc.done.cause == CAUSE_CANCELLED) fail("CANCELLED before the aborted one");
+    if (want == -1 && abort_time < 0) begin
+      if (desc.done.cause != CAUSE_OK) fail("record other than OK before the abort");
+    end else if (want == -1) begin
+      // abort: OK for those done before it, ABORTED for those held, CANCELLED for those queued
+      if (item.popped_at < 0 || item.popped_at > abort_time) begin
+        if (desc.done.cause != CAUSE_CANCELLED) fail("a queued descriptor not CANCELLED");
+      end else if (desc.done.cause == CAUSE_CANCELLED) begin
+        fail($sformatf("layer %0d held at the abort but CANCELLED", item.layer));
+      end else if (abort_seen && desc.done.cause == CAUSE_OK) begin
+        fail("OK record after an ABORTED one");
+      end
       if (desc.done.cause == CAUSE_ABORT) abort_seen = 1;
+      if (desc.done.cause != CAUSE_OK) return;
+    end else if (want == -2) begin
+      // held descriptors ahead of the failing one that an abort reached
+      if (!(desc.done.cause inside {CAUSE_OK, CAUSE_ABORT})) fail("cause ahead of the failing one");
       if (desc.done.cause != CAUSE_OK) return;
     end else if (int'(desc.done.cause) != want) begin
       fail($sformatf("layer %0d cause %0d, expected %0d", item.layer, desc.done.cause, want));

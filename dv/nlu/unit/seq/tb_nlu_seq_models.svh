@@ -29,12 +29,15 @@
     int burst_left;
     int slot;
     longint done_at;
+    bit err;
   } wjob_t;
 
   typedef struct {
     longint at;
     int layer;
     int slot;
+    bit err;
+    int unsigned addr;
   } pulse_t;
 
   // csr side
@@ -53,7 +56,8 @@
   int err_req = -1;
   int unsigned err_addr_sent = 0;
   bit err_sent = 0;
-  burst_t errq[$];
+  desc_c werr_item = null;
+  bit werr_sent = 0;
 
   // datapath
   dp_t dq[$];
@@ -275,6 +279,9 @@
         j.burst_left = 0;
         j.slot = int'(wr_req.req.src[OBUF_AW-1:OBUF_LAW]);
         j.done_at = 0;
+        j.err = !werr_sent && werr_item != null && by_layer[wr_req.req.layer] == werr_item
+            && !dma_ctl.squash[wr_req.req.layer];
+        if (j.err) werr_sent = 1;
         wq.push_back(j);
       end
       wr_req.ready <= wq.size() < 2 && !chance(stall);
@@ -298,8 +305,9 @@
             automatic wjob_t j = wq.pop_front();
             if (j.done_at <= last_done_at) j.done_at = last_done_at + 1;
             last_done_at = j.done_at;
-            srcq.push_back('{at: now + 1, layer: int'(j.w.layer), slot: j.slot});
-            doneq.push_back('{at: j.done_at, layer: int'(j.w.layer), slot: j.slot});
+            srcq.push_back('{at: now + 1, layer: int'(j.w.layer), slot: j.slot, err: 0, addr: 0});
+            doneq.push_back('{at: j.done_at, layer: int'(j.w.layer), slot: j.slot, err: j.err,
+                              addr: j.w.base & ~32'hf});
           end
         end
       end
@@ -314,6 +322,16 @@
       if (doneq.size() > 0 && doneq[0].at <= now) begin
         automatic pulse_t p = doneq.pop_front();
         wr_req.done <= 1'b1;
+        wr_req.done_err <= p.err;
+        if (p.err) begin
+          // the burst report comes with the request's acknowledgement
+          err_addr_sent = p.addr;
+          dma_ctl.err_valid <= 1'b1;
+          dma_ctl.err_layer <= LAYER_W'(p.layer);
+          dma_ctl.err_resp <= RESP_SLVERR;
+          dma_ctl.err_addr <= p.addr;
+          dma_ctl.err_write <= 1'b1;
+        end
         if (by_layer[p.layer] != null) by_layer[p.layer].last_wr_done = now;
       end
       dma_ctl.wr_idle <= wq.size() == 0 && bq.size() == 0 && srcq.size() == 0 && doneq.size() == 0;

@@ -145,8 +145,35 @@
     for (int i = 0; i < count; i++) expect_cause[i] = -1;
     repeat (pick(500, 20000)) @(posedge clk);
     abort_pulse = 1;
+    abort_time = now + 1;
     wait_records(pushed.size());
     if (!abort_seen && records_ok != count) fail("abort left no ABORT record");
+  endtask
+
+  // an abort during an error drain leaves the failing descriptor its cause
+  task automatic test_error_abort();
+    int target;
+    for (int i = 0; i < count; i++) push(random_desc());
+    target = pick(2, count - 2);
+    for (int i = 0; i < count; i++) expect_cause[i] = (i < target) ? -2
+        : (i == target) ? int'(CAUSE_SLVERR) : int'(CAUSE_CANCELLED);
+    while (pushed[target].first_rd < 0 && now < timeout) @(posedge clk);
+    err_req = rd_req_count - 1;
+    while (!err_sent && now < timeout) @(posedge clk);
+    repeat (pick(1, 20)) @(posedge clk);
+    abort_pulse = 1;
+    wait_records(pushed.size());
+  endtask
+
+  // a bad write response fails its descriptor
+  task automatic test_write_error();
+    int target;
+    for (int i = 0; i < count; i++) push(random_desc());
+    target = pick(1, count - 2);
+    for (int i = 0; i < count; i++) expect_cause[i] = (i < target) ? int'(CAUSE_OK)
+        : (i == target) ? int'(CAUSE_SLVERR) : int'(CAUSE_CANCELLED);
+    werr_item = pushed[target];
+    wait_records(pushed.size());
   endtask
 
   // one descriptor at a time on the 56x56x64 tensor of the performance figure
@@ -227,6 +254,8 @@
       "chain": test_chain();
       "error": test_error();
       "abort": test_abort();
+      "error_abort": test_error_abort();
+      "write_error": test_write_error();
       "perf": test_perf();
       "perf_wide": test_perf_wide();
       "b2b": test_b2b();

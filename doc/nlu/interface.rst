@@ -535,16 +535,11 @@ logged in ``ERR_DESC`` and ``ERR_ADDR``. ``ERR_STATUS`` takes the bit of the
 logged cause, and ``IRQ_STATUS.ERROR`` is set.
 
 Writing ``CTRL.ABORT`` while any descriptor is pending issues no new burst,
-drains in the same way, and then ends every descriptor not yet completed: the
-oldest of them with an ABORTED record and every later one, including those
-still in the queue, with a CANCELLED record. ``ERR_STATUS.ABORT`` is set. A
-descriptor that completes while the abort takes effect can get either OK or
-ABORTED, and with OK the abort falls on the next descriptor not yet completed.
-An abort while nothing is pending does nothing. An abort that meets an error
-drain ends it as an abort drain. The abort then falls on the oldest descriptor
-not yet completed when that descriptor is older than the failing one, which
-gets a CANCELLED record instead, and otherwise the failing descriptor keeps its
-error cause.
+drains in the same way, and then ends every descriptor not yet completed:
+those that had started with an ABORTED record and those that had not with a
+CANCELLED record. ``ERR_STATUS.ABORT`` is set. An abort while nothing is
+pending does nothing. An abort that meets an error drain ends it as an abort
+drain, with the earliest failing descriptor keeping its error cause.
 
 Outputs already written by a descriptor that does not complete OK are
 unspecified, and so is its saturation count. A CANCELLED record has a

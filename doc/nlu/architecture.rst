@@ -206,10 +206,9 @@ gw_nlu_seq holds up to four descriptors at once, told apart by the low two
 bits of their layer number, and walks them one after the other in push order.
 The next descriptor's walk starts as soon as the current one has issued its
 last command, its table fill has been accepted and its reads are free of
-hazards, so its reads follow the current ones without a gap. Descriptor
-completion, error and abort handling, squash bits, the flush and the records
-come from the engine's gw_seq_track, unchanged, with the saturation count
-summed from the retirements.
+hazards, so its reads follow the current ones without a gap. A descriptor
+has started once gw_nlu_seq has taken it from the queue, and ``REC_CYCLES``
+counts from that cycle.
 
 Descriptor n uses table set n mod 2. Its fill is requested once the previous
 user of that set has retired every command, and none of its commands is
@@ -264,10 +263,40 @@ completion. Write requests are issued in retirement order. The slot is freed
 at ``src_done``. A descriptor completes when it has issued its last command,
 every command has retired and every write request has given ``done``.
 
-After an error or an abort, gw_nlu_seq issues no command, read, write or fill
-for a squashed descriptor, drops the writes of squashed commands that retire,
-and waits until gw_dma is idle, its own request queues are empty and no table
-fill is in progress before the records are written and ``flush`` is pulsed.
+The drain follows the engine's gw_seq, with the records that this
+specification gives an abort. An error squashes the failing descriptor and
+every later one, and an abort squashes every layer. gw_nlu_seq then issues no
+command, read, write or fill for a squashed descriptor and drops the writes of
+squashed commands that retire. An error drain lets the descriptors ahead of
+the failing one complete. The drain ends once gw_dma has been idle, and
+gw_nlu_seq's own request queues empty with no table fill in progress, for four
+cycles in a row. The records follow in push order, one a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Descriptor
+     - Error drain
+     - Abort, or abort during an error drain
+   * - Held, ahead of the failing one
+     - OK, completed normally
+     - ABORTED
+   * - The failing one
+     - SLVERR or DECERR
+     - SLVERR or DECERR
+   * - Held, after the failing one
+     - CANCELLED
+     - CANCELLED
+   * - Held, with no failing one
+     - \
+     - ABORTED
+   * - Still in the queue
+     - CANCELLED
+     - CANCELLED
+
+A descriptor whose completion meets the abort can get either OK or ABORTED.
+``flush`` is pulsed in the cycle after the last record.
 
 Stores
 ------

@@ -296,7 +296,7 @@ cycles in a row. The records follow in push order, one a cycle.
      - CANCELLED
 
 A descriptor whose completion meets the abort can get either OK or ABORTED.
-``flush`` is pulsed in the cycle after the last record.
+``flush`` is pulsed after the last record.
 
 Stores
 ------

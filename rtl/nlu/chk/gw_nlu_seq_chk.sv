@@ -89,8 +89,8 @@ module gw_nlu_seq_chk
 
   // nothing new for a squashed descriptor
   assert property (issue_fire |-> !squash[issue.cmd.layer]);
-  assert property (eval_valid && !$past(eval_valid) |-> !squash[fill_layer]);
-  assert property (wr_valid && !$past(wr_valid) |-> !squash[wr_req.layer]);
+  assert property (eval_valid && !$past(eval_valid) |-> !$past(squash[fill_layer]));
+  assert property (wr_valid && !$past(wr_valid) |-> !$past(squash[wr_req.layer]));
 
   // writes name word 0 of a slot's bank
   assert property (wr_valid |-> !wr_across && wr_req.src[OBUF_LAW-1:0] == '0

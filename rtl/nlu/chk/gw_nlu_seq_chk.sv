@@ -87,10 +87,18 @@ module gw_nlu_seq_chk
   assert property (slot_take |-> issue_fire && issue.cmd.oslot == slot_next);
   assert property (issue_fire && issue.has_write |-> slot_take);
 
-  // nothing new for a squashed descriptor
+  // nothing new for a squashed descriptor, judged by the squash bits of the cycle a request is loaded
+  logic [QUEUE_DEPTH-1:0] squash_before;
+  logic [LAYER_W-1:0] fill_layer_before;
+
+  always_ff @(posedge clk) begin
+    squash_before <= squash;
+    fill_layer_before <= fill_layer;
+  end
+
   assert property (issue_fire |-> !squash[issue.cmd.layer]);
-  assert property (eval_valid && !$past(eval_valid) |-> !$past(squash[fill_layer]));
-  assert property (wr_valid && !$past(wr_valid) |-> !$past(squash[wr_req.layer]));
+  assert property (eval_valid && !$past(eval_valid) |-> !squash_before[fill_layer_before]);
+  assert property (wr_valid && !$past(wr_valid) |-> !squash_before[wr_req.layer]);
 
   // writes name word 0 of a slot's bank
   assert property (wr_valid |-> !wr_across && wr_req.src[OBUF_LAW-1:0] == '0

@@ -255,6 +255,10 @@ to at most 8,192 input bytes, the largest that lets one OUT pass fit the
 output slots while the next group's reads go on. Planar SOFTMAX_C bands and
 channel groups of a SOFTMAX_S tensor walked row by row across channels keep
 their full size, because there the group also sets the length of each read.
+Their OUT passes are therefore bound by the write channel, and on the
+56×56×64 tensor of the performance figure SOFTMAX_C on planar tensors and
+SOFTMAX_S on row-interleaved tensors take about 1.4 and 1.5 cycles per read
+beat at 16-bit output.
 
 An ELEM or OUT command takes the lowest free output slot when it is issued.
 Its write request waits for the command's retirement and, when an older

@@ -29,9 +29,11 @@ module gw_nlu_seq_chk
     input nlu_table_req_t eval_req,
     input logic [LAYER_W-1:0] fill_layer,
 
-    // commands
+    // commands, of which only the fields under check are read
     input logic issue_fire,
+    /* verilator lint_off UNUSEDSIGNAL */
     input issue_t issue,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic slot_take,
     input logic [OSLOT_W-1:0] slot_next,
     input logic [OSLOTS-1:0] slot_busy,
@@ -43,7 +45,9 @@ module gw_nlu_seq_chk
     input logic [LAYER_W-1:0] retire_layer,
     input nlu_pass_e retire_pass,
     input logic retire_take,
+    /* verilator lint_off UNUSEDSIGNAL */
     input pending_t retire_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // drain and records
     input logic [QUEUE_DEPTH-1:0] squash,

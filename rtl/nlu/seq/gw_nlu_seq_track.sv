@@ -25,7 +25,7 @@ module gw_nlu_seq_track
     input logic [NLU_PLAN_W-1:0] layer_complete_plan,
     input logic [NLU_PLANS-1:0][STAT_W-1:0] saturated,
 
-    // errors, charged by the low bits of the layer as every descriptor held is
+    // errors, charged by the low bits of the layer
     /* verilator lint_off UNUSEDSIGNAL */
     input logic abort,
     input logic dma_err_valid,

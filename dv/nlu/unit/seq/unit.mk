@@ -21,12 +21,14 @@ UNIT_TESTS += unit-nlu-seq
 unit-nlu-seq:
 	mkdir -p $(NLU_SEQ_BUILD)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 \
+	  --x-assign unique --x-initial unique \
 	  --top-module tb_nlu_seq -Mdir $(NLU_SEQ_BUILD)/obj -I$(ROOT)/dv/nlu/unit/seq \
 	  $(NLU_SEQ_SOURCES) -o tb_nlu_seq > $(NLU_SEQ_BUILD)/build.log 2>&1 \
 	  || (cat $(NLU_SEQ_BUILD)/build.log; exit 1)
 	status=0; for run in $(NLU_SEQ_RUNS); do \
 	  test=$${run%%:*}; seed=$${run##*:}; \
-	  $(NLU_SEQ_BUILD)/obj/tb_nlu_seq +test=$$test +seed=$$seed > $(NLU_SEQ_BUILD)/$$test.$$seed.log 2>&1; \
+	  $(NLU_SEQ_BUILD)/obj/tb_nlu_seq +test=$$test +seed=$$seed \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $(NLU_SEQ_BUILD)/$$test.$$seed.log 2>&1; \
 	  grep -E '^(PASS|FAIL|perf)' $(NLU_SEQ_BUILD)/$$test.$$seed.log; \
 	  if ! grep -q '^PASS' $(NLU_SEQ_BUILD)/$$test.$$seed.log; then \
 	    if grep -q "^nlu_seq_$$test " $(ROOT)/dv/known_failures.txt; then echo "known failure nlu_seq_$$test"; \

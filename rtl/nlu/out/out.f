@@ -1,0 +1,2 @@
+gw_nlu_out_buf.sv
+gw_nlu_out.sv

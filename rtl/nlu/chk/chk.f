@@ -1,0 +1,1 @@
+gw_nlu_out_chk.sv

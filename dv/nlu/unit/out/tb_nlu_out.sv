@@ -363,6 +363,11 @@ module tb_nlu_out;
     idle_beat();
   endtask
 
+  // a command cut short by a squash after some of its beats were packed
+  always @(posedge clk) begin
+    if (rst_n && u_dut.abandon) coverage["abandon"]++;
+  end
+
   // retirements and buffer reads
   always @(posedge clk) begin
     if (rst_n && retire.valid) begin
@@ -490,6 +495,7 @@ module tb_nlu_out;
     drive_cmd(c, $urandom_range(0, 3), 1'b1, finished);
     @(posedge clk);
     idle_beat();
+    repeat ($urandom_range(0, 12)) @(posedge clk);
     ctl.squash[c.layer] <= 1'b1;
     squashed[c.layer] = 1'b1;
     coverage["squash"]++;
@@ -631,7 +637,7 @@ module tb_nlu_out;
     if (test == "all" || test == "squash") begin
       gap_rate  = 10;
       read_rate = 70;
-      for (int n = 0; n < 12; n++) begin
+      for (int n = 0; n < 24; n++) begin
         if (n % 3 == 2) flush_episode();
         else squash_episode();
       end

@@ -1,1 +1,2 @@
+gw_nlu_eval_chk.sv
 gw_nlu_out_chk.sv

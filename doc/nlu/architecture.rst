@@ -170,52 +170,6 @@ rounded up to whole words) fits the slot, and frees the slot at the write
 request's ``src_done``. The write request has the command's rows, the output
 row bytes, the output pitch, and ``src`` at word 0 of the slot's bank.
 
-Output unit
------------
-
-gw_nlu_out gives every lane a gw_nlu_ratio. An OUT beat enters the ratio of
-each valid lane with N = E, ``neg`` clear, and the beat's ``q``, ``zy`` and
-``out16``. An ELEM beat already holds its codes and waits the same
-``RATIO_STAGES`` cycles in a delay line beside the ratios, so beats leave in
-the order in which they came. The stages after that run without stalls.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Cycle after the beat
-     - Stage
-   * - 1 to ``RATIO_STAGES``
-     - Ratio, or delay of the finished codes. The last of these cycles
-       selects the codes and counts the beat's saturated valid lanes.
-   * - ``RATIO_STAGES`` + 1
-     - Packing, word address and the command's running count.
-   * - ``RATIO_STAGES`` + 2
-     - Buffer write.
-   * - ``RATIO_STAGES`` + 3
-     - Retirement, for the last beat of a command.
-
-An 8-bit word holds two beats of a row, lane j of beat k at byte 16·k + j,
-and a 16-bit word holds one beat, lane j in bytes 2·j and 2·j + 1 with the
-low byte first. Every row starts a new word, and the words of a command
-follow each other from word 0 of its slot. Bytes of lanes that are not valid,
-and the high half of a word whose row ends in a low beat, are unspecified.
-gw_dma strobes only the bytes of the row, so they never reach memory.
-
-The read port behaves as the convolution engine's output buffer does.
-``req_ready`` is high from the second cycle after reset, a response follows
-its request by two cycles, and requests address banks 0 to 7 only. A write
-and a read in the same cycle always address different banks, so neither
-waits for the other.
-
-A beat whose layer has its ``squash`` bit set is dropped at the packing
-stage. When the layer of a command that is being packed is squashed, its
-partial word and count are dropped as well, so the next command starts at
-word 0 with a count of zero. A command whose last beat was packed before the
-squash still retires. ``flush`` clears the pipeline and the packing state but
-not the read responses in flight, because gw_dma waits for a response to
-every request it made. The buffer contents are kept.
-
 Walks
 -----
 
@@ -335,6 +289,53 @@ to 2^24 − 1. The exponential, the ratio and the table fills take arguments
 from domains far too wide to enumerate (2^36 exponential arguments, and
 numerators, denominators and output formats for the ratio), so they are
 compared on corner arguments and random draws only.
+
+Output unit
+-----------
+
+gw_nlu_out gives every lane a gw_nlu_ratio. An OUT beat enters the ratio of
+each valid lane with N = E, ``neg`` clear, and the beat's ``q``, ``zy`` and
+``out16``. An ELEM beat already holds its codes and waits the same
+``RATIO_STAGES`` cycles in a delay line beside the ratios, so beats leave in
+the order in which they came. The stages after that run without stalls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycle after the beat
+     - Stage
+   * - 1 to ``RATIO_STAGES``
+     - Ratio, or delay of the finished codes. The last of these cycles
+       selects the codes and counts the beat's saturated valid lanes.
+   * - ``RATIO_STAGES`` + 1
+     - Packing, word address and the command's running count.
+   * - ``RATIO_STAGES`` + 2
+     - Buffer write.
+   * - ``RATIO_STAGES`` + 3
+     - Retirement, for the last beat of a command.
+
+An 8-bit word holds two beats of a row, so lane j of beat k lands in byte
+16·k + j of the row's words. A 16-bit word holds one beat, lane j in bytes
+2·j and 2·j + 1 with the low byte first. Every row starts a new word, and the
+words of a command follow each other from word 0 of its slot. Bytes of lanes that are not valid,
+and the high half of a word whose row ends in a low beat, are unspecified.
+gw_dma strobes only the bytes of the row, so they never reach memory.
+
+The read port behaves as the convolution engine's output buffer does.
+``req_ready`` is low in reset and high from the first cycle after it, a
+response follows its request by two cycles, and requests address banks 0 to
+7 only. A write
+and a read in the same cycle always address different banks, so neither
+waits for the other.
+
+A beat whose layer has its ``squash`` bit set is dropped at the packing
+stage. When the layer of a command that is being packed is squashed, its
+partial word and count are dropped as well, so the next command starts at
+word 0 with a count of zero. A command whose last beat was packed before the
+squash still retires. ``flush`` clears the pipeline and the packing state but
+not the read responses in flight, because gw_dma waits for a response to
+every request it made. The buffer contents are kept.
 
 Stores
 ------

@@ -95,9 +95,13 @@ module gw_nlu_out
   end
 
   always_ff @(posedge clk) begin
-    dly_ctl[0] <= beat_ctl;
+    if (beat.valid) begin
+      dly_ctl[0] <= beat_ctl;
+    end
     for (int s = 1; s < RATIO_STAGES; s++) begin
-      dly_ctl[s] <= dly_ctl[s-1];
+      if (dly_valid[s-1]) begin
+        dly_ctl[s] <= dly_ctl[s-1];
+      end
     end
   end
 
@@ -138,9 +142,11 @@ module gw_nlu_out
   end
 
   always_ff @(posedge clk) begin
-    res_ctl <= dly_ctl[RATIO_STAGES-1].pos;
-    res_code <= tail_out ? ratio_code : dly_code[RATIO_STAGES-1];
-    res_sat_count <= popcount(tail_sat);
+    if (dly_valid[RATIO_STAGES-1]) begin
+      res_ctl <= dly_ctl[RATIO_STAGES-1].pos;
+      res_code <= tail_out ? ratio_code : dly_code[RATIO_STAGES-1];
+      res_sat_count <= popcount(tail_sat);
+    end
   end
 
   // packing state of the open command

@@ -282,10 +282,18 @@ module gw_nlu_out_chk
       shadow_word
   ));
 
-  // quiet in reset once its first edge has passed
-  assert property (disable iff (1'b0) !rst_n && $past(
-      !rst_n
-  ) |-> !retire_valid && !rsp_valid && !wr_valid && !req_ready);
+  // quiet in reset once its first edge has passed, where the history is set at time zero because
+  // flops start unknown and the first edge has no earlier reset to refer to
+  logic reset_held;
+
+  initial reset_held = 1'b0;
+
+  always @(posedge clk) begin
+    reset_held <= !rst_n;
+  end
+
+  assert property (disable iff (1'b0) !rst_n && reset_held |-> !retire_valid && !rsp_valid
+                   && !wr_valid && !req_ready);
   assert property (disable iff (!rst_n) $past(flush) |-> !retire_valid && !wr_valid);
 
 endmodule

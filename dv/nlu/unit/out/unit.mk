@@ -1,7 +1,7 @@
 ROOT ?= $(abspath .)
 
 NLU_OUT_BUILD := $(ROOT)/build/nlu/out
-NLU_OUT_SEEDS ?= 1 2 3
+NLU_OUT_SEEDS ?= 1 2 3 4 5 6
 NLU_OUT_RATIO ?= -F $(ROOT)/rtl/nlu/eval/eval.f
 
 NLU_OUT_SOURCES := \

@@ -664,10 +664,11 @@ class Unit:
         Each completion holds the OK outcome, which the descriptor has when it completes
         before the abort; its output is open afterwards either way.
         """
+        kept = len(self.written)
         completions = [self.complete(desc) for desc in self.pending]
+        del self.written[kept:]
         for completion in completions:
             self.forget_output(completion.desc)
-            self.written = [w for w in self.written if w[2] != completion.desc.tag_value]
         self.finish(completions)
         return completions
 

@@ -1,0 +1,258 @@
+"""Expected records and bytes of a descriptor sequence, written as stimulus lines."""
+
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import nlu_model as model  # noqa: E402
+import nlu_num as num  # noqa: E402
+
+LINE_BYTES = 256
+IN_BURST_WAIT = 200_000
+TABLE_FILL_CYCLES = 400
+UNCERTAIN = ("abort_at", "abort_in_burst", "reset_at")
+
+
+class GenerationError(Exception):
+    pass
+
+
+@dataclass
+class Push:
+    desc: model.Descriptor
+    # refusal code the case expects, or None to take the model's
+    refused: object = None
+    keep: bool = False
+    perf: list = field(default_factory=list)
+
+
+def byte_lines(directive, address, data, prefix=""):
+    data = bytes(data)
+    for start in range(0, len(data), LINE_BYTES):
+        yield f"{directive} {prefix}{address + start:x} {data[start:start + LINE_BYTES].hex()}"
+
+
+def busier_channel(desc):
+    if desc.function in (num.SIGMOID, num.TANH) and desc.out16:
+        return "W"
+    return "R"
+
+
+def estimate_cycles(desc):
+    reads = model.word_count(model.input_spans(desc)) * desc.passes()
+    writes = model.word_count(model.output_spans(desc))
+    return TABLE_FILL_CYCLES + reads + writes
+
+
+class Expectation:
+    """Runs the model over a sequence of actions and collects the stimulus lines."""
+
+    def __init__(self, memory, errors=(), strict=True):
+        self.initial = memory.copy()
+        self.unit = model.Unit(memory)
+        self.errors = list(errors)
+        self.strict = strict
+        self.sequence = []
+        self.record_lines = []
+        self.out_ok = []
+        self.abort_spans = []
+        self.notes = []
+        self.bound_failures = []
+        self.group = []
+        self.group_actions = []
+        self.hold = False
+        self.descriptors = 0
+        self.cycles = 0
+        self.counts = {"accepted": 0, "refused": 0, "ok": 0, "failed": 0, "cancelled": 0,
+                       "abort": 0}
+
+    # sequence
+
+    def push(self, item):
+        index = self.descriptors
+        self.descriptors += 1
+        desc = item.desc
+        self.sequence.append("desc " + " ".join(f"{word:x}" for word in desc.words()))
+        code = self.unit.push(desc)
+        if code == model.CHECK_NO_SLOT and not self.hold and item.refused is None:
+            # the testbench pops records and pushes again
+            self.settle(partial=True)
+            code = self.unit.push(desc)
+        if item.refused is not None and code != item.refused:
+            raise GenerationError(f"descriptor {index} (tag {desc.tag_value:x}) refused with "
+                                  f"{code}, the case expects {item.refused}")
+        if code == model.CHECK_ERROR_PENDING and self.unit.err_status & ~model.ERR_MALFORMED \
+                and item.refused is None:
+            # refused after an error of its own group, which stands for a cancelled record
+            self.record_lines.append(f"record {desc.tag_value:x} {model.CAUSE_CANCELLED} 0")
+            self.counts["cancelled"] += 1
+            return
+        if code:
+            self.counts["refused"] += 1
+            self.sequence.append(f"push_expect refused {code}" + (" keep" if item.keep else ""))
+            if not item.keep:
+                self.unit.clear_errors()
+            return
+        self.counts["accepted"] += 1
+        self.group.append((index, item))
+        self.cycles += estimate_cycles(desc)
+        for kind, value in item.perf:
+            if kind == "beat_cycles_max":
+                self.sequence.append(f"beat_cycles_max {index} {value} {busier_channel(desc)}")
+
+    def action(self, line):
+        """A sequence directive other than desc: hold_records, abort and reset points."""
+        words = line.split()
+        if words[0] in UNCERTAIN:
+            self.group_actions.append(words[0])
+            self.cycles += int(words[1]) + (IN_BURST_WAIT if words[0] == "abort_in_burst" else 0)
+        elif words[0] == "hold_records":
+            self.hold = True
+        self.sequence.append(line)
+
+    def wait_idle(self, last=False):
+        self.settle()
+        if not last:
+            self.sequence.append("wait_idle")
+        self.unit.clear_errors()
+        self.unit.irq_status = 0
+        self.hold = False
+
+    # model
+
+    def settle(self, partial=False):
+        unit = self.unit
+        if not unit.pending:
+            self.error_line(None)
+            return
+        uncertain = [kind for kind in self.group_actions if kind in UNCERTAIN]
+        if uncertain and not partial:
+            self.settle_uncertain(uncertain)
+        else:
+            completions = unit.run(self.errors)
+            for completion in completions:
+                self.account(completion)
+            if not partial:
+                self.error_line(completions)
+        unit.pop_records()
+        if not partial:
+            self.group, self.group_actions = [], []
+
+    def settle_uncertain(self, kinds):
+        unit = self.unit
+        for desc in unit.pending:
+            if model.error_causes(desc, self.errors):
+                raise GenerationError(f"tag {desc.tag_value:x} meets both an error range and "
+                                      f"an abort or reset")
+        if "reset_at" in kinds:
+            for desc in unit.pending:
+                self.abort_spans.extend(model.output_spans(desc))
+            unit.lose_pending()
+            self.counts["abort"] += len(self.group)
+            return
+        for completion in unit.run_abort():
+            desc = completion.desc
+            self.check_bound(completion)
+            self.abort_spans.extend(model.output_spans(desc))
+            for low, high in model.output_spans(desc):
+                data = self.final_bytes(completion, low, high)
+                self.out_ok.extend(byte_lines("out_ok", low, data, prefix=f"{desc.tag_value:x} "))
+            self.record_lines.append(f"record_abort {desc.tag_value:x} "
+                                     f"{completion.record.saturated}")
+            self.counts["abort"] += 1
+        self.sequence.append("errors_abort")
+
+    def final_bytes(self, completion, low, high):
+        """Bytes of one output span as the descriptor writes them, before later ones."""
+        desc = completion.desc
+        values = model.output_values(desc, completion.result.codes).ravel()
+        addresses = model.output_addresses(desc).ravel()
+        data = bytearray(high - low + 1)
+        inside = (addresses >= low) & (addresses <= high)
+        for address, value in zip(addresses[inside].tolist(), values[inside].tolist()):
+            data[address - low] = value
+        return data
+
+    def account(self, completion):
+        record = completion.record
+        desc = completion.desc
+        if record.cause == model.CAUSE_OK:
+            self.counts["ok"] += 1
+            self.check_bound(completion)
+            count = str(record.saturated)
+        elif record.cause == model.CAUSE_CANCELLED:
+            self.counts["cancelled"] += 1
+            count = "0"
+        else:
+            if len(completion.causes) > 1:
+                raise GenerationError(f"tag {desc.tag_value:x} meets SLVERR and DECERR ranges, "
+                                      f"so its cause depends on timing")
+            self.counts["failed"] += 1
+            count = "-"
+        self.record_lines.append(f"record {record.tag:x} {record.cause} {count}")
+
+    def error_line(self, completions):
+        unit = self.unit
+        address = "burst" if unit.err_addr is None else f"{unit.err_addr:x}"
+        self.sequence.append(f"errors {unit.err_status:x} {unit.err_desc:x} {address}")
+
+    def check_bound(self, completion):
+        desc = completion.desc
+        report = model.check_bound(desc, completion.tensor, completion.result)
+        name = {v: k for k, v in num.FUNCTION_NAMES.items()}[desc.function]
+        self.notes.append(
+            f"tag {desc.tag_value:x}: {name} {desc.channel_count}x{desc.height}x{desc.width} "
+            f"{'16' if desc.out16 else '8'}-bit Q {desc.q}, saturated "
+            f"{completion.result.saturated}, bound {float(report.limit):.6f}, largest distance "
+            f"{report.worst:.6f} over {report.checked} outputs")
+        for failure in report.failures[:8]:
+            self.bound_failures.append(f"tag {desc.tag_value:x}: {failure}")
+
+    # output
+
+    def lines(self, header=()):
+        if self.strict and self.bound_failures:
+            raise GenerationError("outputs break the error bound:\n  "
+                                  + "\n  ".join(self.bound_failures))
+        unit = self.unit
+        lines = list(header)
+        lines.extend(f"# {note}" for note in self.notes)
+        for error in self.errors:
+            lines.append(f"error {error.lo:x} {error.hi:x} {error.kind} {error.resp}")
+        for address, data in self.initial.runs():
+            lines.extend(byte_lines("mem", address, data))
+        lines.extend(self.sequence)
+
+        # a byte written by two descriptors ends with the later value
+        spans = [(low, high) for low, high, _ in unit.written]
+        shared = []
+        ordered = sorted(spans)
+        for index, span in enumerate(ordered):
+            for other in ordered[index + 1:]:
+                if other[0] > span[1]:
+                    break
+                shared.append((max(span[0], other[0]), min(span[1], other[1])))
+        open_spans = unit.open_spans + self.abort_spans + shared
+        for low, high in model.merge_spans(open_spans):
+            lines.append(f"may_write {low:x} {high:x}")
+        for low, high in model.merge_spans(spans):
+            lines.extend(self.out_lines(low, high))
+        lines.extend(self.out_ok)
+        lines.extend(self.record_lines)
+        return lines
+
+    def out_lines(self, low, high):
+        """out lines for the known bytes of a span, split around open bytes."""
+        import numpy as np
+
+        addresses = np.arange(low, high + 1, dtype=np.int64)
+        known = self.unit.memory.known(addresses)
+        edges = np.flatnonzero(np.diff(np.concatenate(([0], known.astype(np.int8), [0]))))
+        for start, stop in zip(edges[0::2], edges[1::2]):
+            data = self.unit.memory.read(low + int(start), int(stop - start))
+            yield from byte_lines("out", low + int(start), data)
+
+    def timeout(self):
+        return 40_000 + 8 * self.cycles

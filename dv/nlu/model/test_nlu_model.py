@@ -1,0 +1,344 @@
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import nlu_model as model  # noqa: E402
+import nlu_num as num  # noqa: E402
+from nlu_stim import Expectation, Push  # noqa: E402
+
+ONE = 1 << 36
+
+
+def legal_desc(function=num.SIGMOID, **fields):
+    desc = model.Descriptor.build(function, 4, 2, 3, q=7, m=1, k=4, tag=7)
+    desc.in_base, desc.out_base = 0x1000, 0x2000
+    desc.in_row_pitch, desc.in_ch_pitch = 4, 8
+    desc.out_row_pitch, desc.out_ch_pitch = 4, 8
+    for name, value in fields.items():
+        setattr(desc, name, value)
+    return desc
+
+
+# stages
+
+
+def test_tables_start_at_one():
+    for table in num.TABLES:
+        assert table[0] == 1 << 40
+        assert max(table) == 1 << 40
+    assert [len(table) for table in num.TABLES] == [32, 256, 256, 256, 128]
+
+
+def test_exp_ends():
+    assert num.exp(0) == ONE
+    assert num.exp_stages(0) == (1 << 40, 1 << 40, 1 << 40, 1 << 40, ONE)
+    assert num.exp(1 << 36) == 0
+    assert num.exp((1 << 36) - 1) >= 0
+
+
+def test_exp_of_one():
+    # u = 1 uses T0[1] alone
+    p1, p2, p3, p4, e = num.exp_stages(1 << 31)
+    assert p1 == p2 == p3 == p4 == num.T0[1]
+    assert e == (num.T0[1] + 8) >> 4
+    assert abs(e - ONE * np.exp(-1.0)) <= 25 / 32
+
+
+def test_exp_fields():
+    u = (3 << 31) | (0xA5 << 23) | (0x3C << 15) | (0x81 << 7) | 0x55
+    assert num.exp_fields(u) == (3, 0xA5, 0x3C, 0x81, 0x55)
+
+
+def test_recip_limits():
+    assert num.recip(ONE) == (13, 1 << 23, 1 << 25)
+    e, mantissa, reciprocal = num.recip((1 << 55) - 1)
+    assert (e, mantissa, reciprocal) == (31, (1 << 24) - 1, (1 << 24) + 1)
+
+
+def test_ratio_of_equal_terms_is_one():
+    for q in range(16):
+        assert num.ratio_stages(ONE, ONE, q)[2] == 1 << q
+
+
+# functions
+
+
+@pytest.mark.parametrize("q", [1, 7, 15])
+@pytest.mark.parametrize("zy", [-100, 0, 37])
+def test_sigmoid_at_zero(q, zy):
+    out16 = q > 7
+    code, saturated = num.sigmoid_code(-20, 5, 3, -20, q, zy, out16)
+    assert (code, saturated) == (2 ** (q - 1) + zy, False)
+
+
+def test_sigmoid_at_zero_q0():
+    # 1/2 rounds away from zero
+    assert num.sigmoid_code(0, 1, 0, 0, 0, 0, False) == (1, False)
+
+
+def test_sigmoid_saturates_at_8_bits():
+    assert num.sigmoid_code(127, 65535, 0, 0, 7, 0, False) == (127, True)
+    assert num.sigmoid_code(-128, 65535, 0, 0, 7, 0, False) == (0, False)
+    assert num.sigmoid_code(-128, 65535, 0, 0, 7, -128, False) == (-128, False)
+
+
+def test_tanh_limits_at_8_bits():
+    # -1 gives -128 exactly, which is in range
+    assert num.tanh_code(-128, 65535, 0, 0, 7, 0, False) == (-128, False)
+    assert num.tanh_code(-128, 65535, 0, 0, 7, -1, False) == (-128, True)
+    assert num.tanh_code(127, 65535, 0, 0, 7, 0, False) == (127, True)
+
+
+def test_tanh_is_odd():
+    for x in range(-127, 128):
+        assert num.tanh_code(x, 777, 9, 0, 14, 0, True)[0] == \
+            -num.tanh_code(-x, 777, 9, 0, 14, 0, True)[0]
+
+
+def test_softmax_of_one_element():
+    for q in range(16):
+        assert num.softmax_vector([-3], 9, 2, q, -(1 << q), True) == [(0, False)]
+        assert num.softmax_vector([100], 9, 2, q, 0, True)[0][0] == min(1 << q, 32767)
+    assert num.softmax_vector([5], 1, 0, 7, 0, False) == [(127, True)]
+
+
+def test_classifier():
+    # 1000 equal terms: S = 1000·2^36, worked through the ratio stage by hand
+    x = [17] * 1000
+    s = 1000 * ONE
+    assert s.bit_length() == 46
+    e = 46 - 24
+    mantissa = s >> e
+    assert mantissa == 1000 << 14
+    reciprocal = (1 << 48) // mantissa
+    a = ONE >> (e - 2)
+    r = (a * reciprocal + (1 << 34)) >> 35
+    assert r == 33
+    assert num.softmax_vector(x, 3, 1, 15, 0, True) == [(33, False)] * 1000
+
+
+def test_classifier_layout():
+    desc = model.Descriptor.build(num.SOFTMAX_C, 1, 1, 1000, out16=True, q=15, m=1, k=31, tag=1)
+    desc.in_base, desc.out_base = 0x10_0003, 0x20_0001
+    desc.in_row_pitch, desc.in_ch_pitch = 1000, 1
+    desc.out_row_pitch, desc.out_ch_pitch = 2000, 2
+    assert model.check_push(desc) == 0
+    memory = model.Memory()
+    memory.write(desc.in_base, bytes(range(1000 % 256)) * 3 + bytes(1000 - 3 * (1000 % 256)))
+    unit = model.Unit(memory)
+    unit.push(desc)
+    (completion,) = unit.run()
+    assert completion.record.cause == model.CAUSE_OK
+    out = memory.read(desc.out_base, 2000).view("<i2")
+    # with M = 1, K = 31 the terms are within 2^-23 of equal
+    assert set(out.tolist()) == {33}
+
+
+def test_ties_for_the_maximum():
+    x = [9, 9, 5, 9]
+    codes = num.softmax_vector(x, 1, 0, 15, -16384, True)
+    assert codes[0] == codes[1] == codes[3]
+    e4 = num.exp(4 << 31)
+    total = 3 * ONE + e4
+    assert codes[0][0] == num.ratio(ONE, total, False, 15, -16384, True)[0]
+    assert codes[2][0] == num.ratio(e4, total, False, 15, -16384, True)[0]
+
+
+def test_softmax_scales():
+    # M = 1, K = 31: every term equal within rounding
+    codes = num.softmax_vector([-128, 0, 127, 5], 1, 31, 15, 0, True)
+    assert {code for code, _ in codes} == {8192}
+    # M = 65535, K = 0: every term below the maximum underflows
+    codes = num.softmax_vector([-128, 0, 127, 126], 65535, 0, 15, -1, True)
+    assert codes == [(-1, False), (-1, False), (32767, False), (-1, False)]
+
+
+def test_vector_path_matches_integers():
+    rng = np.random.default_rng(5)
+    for _ in range(40):
+        n = int(rng.integers(1, 40))
+        m, k, q = int(rng.integers(1, 65536)), int(rng.integers(0, 32)), int(rng.integers(0, 16))
+        zy = int(rng.integers(-200, 200))
+        x = rng.integers(-128, 128, (3, n))
+        codes, flags, _ = num.softmax_vectors(x, m, k, q, zy, True)
+        for row in range(3):
+            expected = num.softmax_vector(x[row].tolist(), m, k, q, zy, True)
+            assert list(zip(codes[row].tolist(), flags[row].tolist())) == expected
+
+
+def test_table_entries():
+    table = num.descriptor_table(num.TANH, 300, 6, 0, 7, -120, False)
+    for pattern, entry in enumerate(table):
+        code, saturated = num.tanh_code(num.pattern_to_code(pattern), 300, 6, 0, 7, -120, False)
+        assert entry == (saturated << 16) | (code & 0xFFFF)
+        if code < 0:
+            assert entry & 0xFF00 == 0xFF00
+    assert table[0x80] == (1 << 16) | 0xFF80
+    assert num.descriptor_table(num.SOFTMAX_S, 5, 3, 0, 7, 0, False) == \
+        [num.exp((5 * d) << 28) for d in range(256)]
+
+
+# bound
+
+
+def test_bound_holds_on_random_descriptors():
+    rng = np.random.default_rng(6)
+    for function in range(4):
+        for _ in range(6):
+            q = int(rng.integers(0, 16))
+            out16 = bool(rng.integers(0, 2))
+            zy = int(rng.integers(-128, 128))
+            desc = model.Descriptor.build(function, 7, 5, 6, out16=out16, q=q,
+                                          zx=int(rng.integers(-128, 128)),
+                                          m=int(rng.integers(1, 65536)),
+                                          k=int(rng.integers(0, 32)), zy=zy)
+            tensor = rng.integers(-128, 128, (6, 5, 7))
+            report = model.check_bound(desc, tensor, model.evaluate(desc, tensor))
+            assert not report.failures
+            assert report.worst <= float(report.limit)
+
+
+def test_bound_catches_a_wrong_code():
+    desc = model.Descriptor.build(num.SOFTMAX_S, 8, 8, 1, out16=True, q=12, m=40, k=6)
+    tensor = np.random.default_rng(7).integers(-128, 128, (1, 8, 8))
+    result = model.evaluate(desc, tensor)
+    result.codes[0, 3, 3] += 1
+    assert model.check_bound(desc, tensor, result).failures
+    desc = model.Descriptor.build(num.SIGMOID, 8, 8, 1, q=7, m=40, k=6)
+    result = model.evaluate(desc, tensor)
+    result.table[5] += 1
+    assert model.check_bound(desc, tensor, result).failures
+
+
+def test_epsilon_figures():
+    big = model.Descriptor.build(num.SOFTMAX_S, 512, 512, 1, out16=True, q=15)
+    assert round(float(model.epsilon(big)), 4) == 0.1016
+    assert round(float(model.epsilon(model.Descriptor.build(num.TANH, 1, 1, 1, q=15))), 5) == \
+        0.00391
+
+
+# push checks
+
+
+def test_push_checks_in_order():
+    assert model.check_push(legal_desc()) == 0
+    assert model.check_push(legal_desc(), err_status=1) == 1
+    assert model.check_push(legal_desc(), draining=True) == 1
+    assert model.check_push(legal_desc(), slots_taken=8) == 2
+    assert model.check_push(legal_desc(tag=0x1_0000), slots_taken=8) == 2
+    assert model.check_push(legal_desc(tag=0x1_0000)) == 3
+    assert model.check_push(legal_desc(func=0x08)) == 3
+    assert model.check_push(legal_desc(shape=0x0400_0004)) == 3
+    assert model.check_push(legal_desc(func=4)) == 4
+    assert model.check_push(legal_desc(func=7, shape=0)) == 4
+    assert model.check_push(legal_desc(shape=0x0002_0000)) == 5
+    assert model.check_push(legal_desc(shape=0x0002_0201)) == 5
+    assert model.check_push(legal_desc(channels=1025)) == 5
+    assert model.check_push(legal_desc(scale=0x0004_0000)) == 6
+    assert model.check_push(legal_desc(scale=0x0020_0001)) == 6
+    assert model.check_push(legal_desc(func=0x1000)) == 6
+    assert model.check_push(legal_desc(out_zero=0x80)) == 7
+    assert model.check_push(legal_desc(out_zero=0xFF80)) == 0
+    assert model.check_push(legal_desc(out_zero=0x80, func=0x10)) == 0
+    assert model.check_push(legal_desc(in_base=0xFFFF_FFE9)) == 8
+    assert model.check_push(legal_desc(in_base=0xFFFF_FFE8)) == 0
+    assert model.check_push(legal_desc(out_base=0x1010)) == 9
+    assert model.check_push(legal_desc(out_base=0x1000)) == 0
+    assert model.check_push(legal_desc(out_base=0x1000, func=0x10)) == 9
+    assert model.check_push(legal_desc(out_base=0x1017)) == 9
+    assert model.check_push(legal_desc(out_base=0x1018)) == 0
+
+
+def test_slots_count_unread_records():
+    memory = model.Memory()
+    memory.write(0x1000, bytes(24))
+    unit = model.Unit(memory)
+    for tag in range(5):
+        assert unit.push(legal_desc(tag=tag, out_base=0x2000 + 0x100 * tag)) == 0
+    unit.run()
+    for tag in range(3):
+        assert unit.push(legal_desc(tag=tag, out_base=0x3000 + 0x100 * tag)) == 0
+    assert unit.push(legal_desc(out_base=0x4000)) == 2
+    assert unit.err_status == 0 and unit.err_check == 2
+    unit.pop_records()
+    assert unit.push(legal_desc(out_base=0x4000)) == 0
+    assert unit.push(legal_desc(func=5)) == 4
+    assert unit.err_status == model.ERR_MALFORMED and unit.irq_status & model.IRQ_ERROR
+
+
+# execution
+
+
+def test_output_addressing_16_bit():
+    desc = legal_desc(func=0x10 | (15 << 8), out_base=0x2003, out_row_pitch=11, out_ch_pitch=29)
+    memory = model.Memory()
+    memory.write(0x1000, bytes([0] * 24))
+    unit = model.Unit(memory)
+    assert unit.push(desc) == 0
+    unit.run()
+    # sigmoid at t = 0 is 2^14, little-endian
+    for c in range(3):
+        for y in range(2):
+            for x in range(4):
+                address = 0x2003 + 29 * c + 11 * y + 2 * x
+                assert memory.read(address, 2).tolist() == [0x00, 0x40]
+
+
+def test_shared_output_bytes_are_open():
+    desc = legal_desc(func=0x10, out_row_pitch=7, out_ch_pitch=15)
+    shared = model.shared_output_bytes(desc)
+    assert shared.tolist() == [0x2007, 0x2016, 0x2025]
+
+
+def test_error_cancels_later_descriptors():
+    memory = model.Memory()
+    for base in (0x1000, 0x5000, 0x9000):
+        memory.write(base, bytes(24))
+    unit = model.Unit(memory)
+    descs = [legal_desc(tag=t, in_base=b, out_base=b + 0x1000)
+             for t, b in ((1, 0x1000), (2, 0x5000), (3, 0x9000))]
+    for desc in descs:
+        assert unit.push(desc) == 0
+    errors = [model.ErrorRange(0x6003, 0x6003, "write", "decerr")]
+    completions = unit.run(errors)
+    assert [(c.record.tag, c.record.cause, c.record.saturated) for c in completions] == \
+        [(1, 0, 0), (2, 4, None), (3, 6, 0)]
+    assert unit.err_status == 1 << 4
+    assert unit.err_desc == 2 | (4 << 16)
+    assert unit.err_addr is None
+    assert memory.known(np.arange(0x2000, 0x2018)).all()
+    assert not memory.known(np.arange(0x6000, 0x6018)).any()
+    assert not memory.known(np.arange(0xA000, 0xA018)).any()
+
+
+def test_read_of_earlier_output_and_in_place():
+    memory = model.Memory()
+    memory.write(0x1000, bytes([10, 20, 30, 40] * 6))
+    unit = model.Unit(memory)
+    first = legal_desc(tag=1, func=(7 << 8) | num.TANH, scale=(4 << 16) | 3)
+    second = legal_desc(tag=2, in_base=0x2000, out_base=0x2000, func=7 << 8)
+    assert unit.push(first) == 0 and unit.push(second) == 0
+    unit.run()
+    middle = [num.tanh_code(v, 3, 4, 0, 7, 0, False)[0] for v in (10, 20, 30, 40)]
+    final = [num.sigmoid_code(v, 1, 4, 0, 7, 0, False)[0] & 0xFF for v in middle]
+    assert memory.read(0x2000, 4).tolist() == final
+
+
+def test_abort_outcomes_and_stimulus():
+    memory = model.Memory()
+    memory.write(0x1000, bytes(24))
+    expectation = Expectation(memory)
+    expectation.push(Push(legal_desc(tag=1)))
+    expectation.push(Push(legal_desc(tag=2, out_base=0x3000)))
+    expectation.action("abort_at 10")
+    expectation.wait_idle(last=True)
+    lines = expectation.lines()
+    assert "record_abort 1 0" in lines and "record_abort 2 0" in lines
+    assert "errors_abort" in lines
+    assert "may_write 2000 2017" in lines
+    assert not any(line.startswith("out ") for line in lines)
+    assert any(line.startswith("out_ok 2 3000 ") for line in lines)

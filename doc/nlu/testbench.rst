@@ -41,19 +41,22 @@ their engine meaning unless the table says otherwise.
        ``D_OUT_CH_PITCH``, ``D_SHAPE``, ``D_CHANNELS``, ``D_FUNC``,
        ``D_SCALE``, ``D_OUT_ZERO`` and ``D_TAG``, in this order, written and
        then pushed with a write to ``PUSH``. Descriptors are numbered from 0
-       in file order, refused ones included.
+       in file order, refused ones included. A push refused with check 2 that
+       no ``push_expect`` names is pushed again after the testbench has
+       waited for one record and popped it.
    * - ``push_expect refused CODE [keep]``
      - The preceding push must answer with ``pslverr`` and ``ERR_CHECK`` must
        read CODE (decimal). For codes 3 to 9 ``ERR_STATUS.MALFORMED`` and
        ``IRQ_STATUS.ERROR`` must be set. For codes 1 and 2 ``ERR_STATUS`` and
        ``IRQ_STATUS.ERROR`` must keep the values they had before the push.
-       The testbench then clears ``ERR_STATUS``, unless ``keep`` is given,
-       in which case the next push finds it set.
+       The testbench then writes 1 to ``ERR_STATUS.MALFORMED`` alone, so that
+       an error logged meanwhile by a running descriptor stays. With
+       ``keep`` it writes nothing, and the next push finds ``ERR_STATUS`` set.
    * - ``hold_records``
-     - Stop popping records until the next ``wait_idle``. That ``wait_idle``
-       waits until ``STATUS.PENDING`` is zero, then pops and matches the held
-       records and resumes popping. A push refused with check 2 is expected
-       only under ``hold_records``.
+     - Pop no record until the next ``wait_idle``, which waits until
+       ``STATUS.PENDING`` is zero and then pops and matches the held records.
+       Under ``hold_records`` a push finds every slot taken only where a
+       ``push_expect refused 2`` follows it.
    * - ``out ADDR BYTES``
      - Expected final memory content. Each of these bytes must be written
        exactly once.
@@ -80,13 +83,15 @@ their engine meaning unless the table says otherwise.
        at the next ``wait_idle`` or at the end, before the testbench clears
        them. ADDR is a number, or ``burst`` for the address of a burst that
        got an error response since the last ``wait_idle`` (exactly that
-       address when only one burst did).
+       address when only one burst did). The line stands in the sequence
+       before its ``wait_idle``.
    * - ``errors_abort``
-     - The same registers after an abort whose reach depends on timing. When
-       every record of the ``record_abort`` run is OK, ``ERR_STATUS`` must
-       be zero. Otherwise ``ERR_STATUS`` must be 0x20, ``ERR_DESC`` must
-       hold the tag of the first record that is not OK, with cause 5 when
-       that record is ABORTED, and ``ERR_ADDR`` must be zero.
+     - The same registers after an abort whose reach depends on timing,
+       placed after the abort. When every record of the ``record_abort`` run
+       is OK, ``ERR_STATUS`` must be zero. Otherwise ``ERR_STATUS`` must be
+       0x20, ``ERR_DESC`` must hold the tag of the first record that is not
+       OK, with cause 5 when that record is ABORTED, and ``ERR_ADDR`` must be
+       zero.
    * - ``error_bursts N``
      - The next SLVERR or DECERR record must find exactly N bursts with an
        error response since the last ``wait_idle`` (decimal).
@@ -131,7 +136,15 @@ A push refused with check 1 while the expected record at its place has cause
 CANCELLED stands for that record, as in the engine's testbench. An abort
 while nothing is pending does nothing in this block, so unlike the engine an
 idle abort is not followed by a refusal with check 1. The ``keep`` form of
-``push_expect`` gives check 1 instead.
+``push_expect`` gives check 1 instead. No descriptor is pushed between an
+abort that finds descriptors pending and the next ``wait_idle``, because
+whether the drain refuses that push depends on timing.
+
+The generator assumes that error ranges lie on element bytes of one
+descriptor's input or output and that every other tensor is at least a
+16-byte word away, so that exactly one descriptor meets each range. The
+earliest accepted descriptor that meets a range fails, every later one in the
+same ``wait_idle`` group is cancelled, and the earlier ones complete OK.
 
 Every ``out`` byte must be written exactly once, and every write outside the
 ``out`` and ``may_write`` bytes fails the test. A read may touch any byte of

@@ -590,6 +590,8 @@ class Unit:
         self.err_addr = 0
         self.err_check = 0
         self.irq_status = 0
+        # an error drain cancels every later descriptor until ERR_STATUS is cleared
+        self.failed = False
         # closed byte ranges whose content the specification leaves open
         self.open_spans = []
         # (low, high, tag) of every output range an OK descriptor wrote
@@ -606,10 +608,12 @@ class Unit:
         self.pending.append(desc)
         return 0
 
-    def clear_errors(self):
-        self.err_status = 0
-        self.err_desc = 0
-        self.err_addr = 0
+    def clear_errors(self, bits=~0):
+        self.err_status &= ~bits
+        if not self.err_status:
+            self.err_desc = 0
+            self.err_addr = 0
+            self.failed = False
 
     def pop_records(self):
         records, self.records = self.records, []
@@ -632,19 +636,20 @@ class Unit:
         return Completion(desc, Record(desc.tag_value, CAUSE_OK, result.saturated), result,
                           tensor)
 
-    def run(self, errors=()):
-        """Run every pending descriptor to its record under the given error ranges."""
+    def run(self, errors=(), count=None):
+        """Run the oldest count pending descriptors (all by default) to their records."""
         completions = []
-        failed = False
-        for desc in self.pending:
+        count = len(self.pending) if count is None else count
+        running, self.pending = self.pending[:count], self.pending[count:]
+        for desc in running:
             tag = desc.tag_value
-            if failed:
+            if self.failed:
                 self.forget_output(desc)
                 completions.append(Completion(desc, Record(tag, CAUSE_CANCELLED, 0)))
                 continue
             causes = error_causes(desc, errors)
             if causes:
-                failed = True
+                self.failed = True
                 cause = causes[0]
                 self.err_status |= ERR_BIT[cause]
                 self.err_desc = tag | (cause << 16)
@@ -666,6 +671,7 @@ class Unit:
         """
         kept = len(self.written)
         completions = [self.complete(desc) for desc in self.pending]
+        self.pending = []
         del self.written[kept:]
         for completion in completions:
             self.forget_output(completion.desc)
@@ -677,9 +683,12 @@ class Unit:
         for desc in self.pending:
             self.forget_output(desc)
         self.pending = []
+        self.records = []
+        self.clear_errors()
+        self.irq_status = 0
+        self.err_check = 0
 
     def finish(self, completions):
-        self.pending = []
         if completions:
             self.irq_status |= IRQ_DONE
         self.records.extend(completion.record for completion in completions)

@@ -60,13 +60,13 @@ class Expectation:
         self.abort_spans = []
         self.notes = []
         self.bound_failures = []
-        self.group = []
-        self.group_actions = []
         self.hold = False
+        self.aborted = False
+        self.in_burst = 0
         self.descriptors = 0
         self.cycles = 0
         self.counts = {"accepted": 0, "refused": 0, "ok": 0, "failed": 0, "cancelled": 0,
-                       "abort": 0}
+                       "abort": 0, "lost": 0}
 
     # sequence
 
@@ -74,84 +74,86 @@ class Expectation:
         index = self.descriptors
         self.descriptors += 1
         desc = item.desc
+        unit = self.unit
+        if self.aborted:
+            raise GenerationError(f"descriptor {index} is pushed after an abort before idle")
         self.sequence.append("desc " + " ".join(f"{word:x}" for word in desc.words()))
-        code = self.unit.push(desc)
-        if code == model.CHECK_NO_SLOT and not self.hold and item.refused is None:
-            # the testbench pops records and pushes again
-            self.settle(partial=True)
-            code = self.unit.push(desc)
-        if item.refused is not None and code != item.refused:
-            raise GenerationError(f"descriptor {index} (tag {desc.tag_value:x}) refused with "
-                                  f"{code}, the case expects {item.refused}")
-        if code == model.CHECK_ERROR_PENDING and self.unit.err_status & ~model.ERR_MALFORMED \
-                and item.refused is None:
-            # refused after an error of its own group, which stands for a cancelled record
+        code = unit.push(desc)
+        malformed = model.check_push(desc) != 0
+        if code == model.CHECK_NO_SLOT and item.refused != code and not malformed:
+            if self.hold:
+                raise GenerationError(f"descriptor {index} finds every slot taken while "
+                                      f"records are held")
+            # the testbench waits for one record, pops it and pushes again
+            self.account_all(unit.run(self.errors, count=1))
+            unit.records.pop(0)
+            code = unit.push(desc)
+        if code == model.CHECK_ERROR_PENDING and unit.failed and item.refused is None:
+            # refused behind an error drain, which stands for a cancelled record
             self.record_lines.append(f"record {desc.tag_value:x} {model.CAUSE_CANCELLED} 0")
             self.counts["cancelled"] += 1
             return
+        if item.refused is not None and code != item.refused:
+            raise GenerationError(f"descriptor {index} (tag {desc.tag_value:x}) refused with "
+                                  f"{code}, the case expects {item.refused}")
         if code:
             self.counts["refused"] += 1
             self.sequence.append(f"push_expect refused {code}" + (" keep" if item.keep else ""))
             if not item.keep:
-                self.unit.clear_errors()
+                unit.clear_errors(model.ERR_MALFORMED)
             return
         self.counts["accepted"] += 1
-        self.group.append((index, item))
         self.cycles += estimate_cycles(desc)
         for kind, value in item.perf:
             if kind == "beat_cycles_max":
                 self.sequence.append(f"beat_cycles_max {index} {value} {busier_channel(desc)}")
 
     def action(self, line):
-        """A sequence directive other than desc: hold_records, abort and reset points."""
+        """A sequence line other than desc and wait_idle."""
         words = line.split()
+        self.sequence.append(line)
         if words[0] in UNCERTAIN:
-            self.group_actions.append(words[0])
             self.cycles += int(words[1]) + (IN_BURST_WAIT if words[0] == "abort_in_burst" else 0)
+            self.in_burst += words[0] == "abort_in_burst"
+            if words[0] == "reset_at":
+                self.reset()
+            elif self.unit.pending:
+                self.abort()
         elif words[0] == "hold_records":
             self.hold = True
-        self.sequence.append(line)
 
     def wait_idle(self, last=False):
-        self.settle()
+        unit = self.unit
+        if not self.aborted:
+            self.account_all(unit.run(self.errors))
+            address = "burst" if unit.err_addr is None else f"{unit.err_addr:x}"
+            self.sequence.append(f"errors {unit.err_status:x} {unit.err_desc:x} {address}")
+        unit.pop_records()
         if not last:
             self.sequence.append("wait_idle")
-        self.unit.clear_errors()
-        self.unit.irq_status = 0
+        unit.clear_errors()
+        unit.irq_status = 0
         self.hold = False
+        self.aborted = False
 
     # model
 
-    def settle(self, partial=False):
-        unit = self.unit
-        if not unit.pending:
-            self.error_line(None)
-            return
-        uncertain = [kind for kind in self.group_actions if kind in UNCERTAIN]
-        if uncertain and not partial:
-            self.settle_uncertain(uncertain)
-        else:
-            completions = unit.run(self.errors)
-            for completion in completions:
-                self.account(completion)
-            if not partial:
-                self.error_line(completions)
-        unit.pop_records()
-        if not partial:
-            self.group, self.group_actions = [], []
-
-    def settle_uncertain(self, kinds):
-        unit = self.unit
-        for desc in unit.pending:
+    def reset(self):
+        for desc in self.unit.pending:
             if model.error_causes(desc, self.errors):
                 raise GenerationError(f"tag {desc.tag_value:x} meets both an error range and "
-                                      f"an abort or reset")
-        if "reset_at" in kinds:
-            for desc in unit.pending:
-                self.abort_spans.extend(model.output_spans(desc))
-            unit.lose_pending()
-            self.counts["abort"] += len(self.group)
-            return
+                                      f"a reset")
+            self.abort_spans.extend(model.output_spans(desc))
+            self.counts["lost"] += 1
+        self.unit.lose_pending()
+        self.hold = False
+
+    def abort(self):
+        unit = self.unit
+        for desc in unit.pending:
+            if model.error_causes(desc, self.errors) or unit.failed:
+                raise GenerationError(f"tag {desc.tag_value:x} meets both an error and an "
+                                      f"abort")
         for completion in unit.run_abort():
             desc = completion.desc
             self.check_bound(completion)
@@ -163,6 +165,7 @@ class Expectation:
                                      f"{completion.record.saturated}")
             self.counts["abort"] += 1
         self.sequence.append("errors_abort")
+        self.aborted = True
 
     def final_bytes(self, completion, low, high):
         """Bytes of one output span as the descriptor writes them, before later ones."""
@@ -174,6 +177,10 @@ class Expectation:
         for address, value in zip(addresses[inside].tolist(), values[inside].tolist()):
             data[address - low] = value
         return data
+
+    def account_all(self, completions):
+        for completion in completions:
+            self.account(completion)
 
     def account(self, completion):
         record = completion.record
@@ -192,11 +199,6 @@ class Expectation:
             self.counts["failed"] += 1
             count = "-"
         self.record_lines.append(f"record {record.tag:x} {record.cause} {count}")
-
-    def error_line(self, completions):
-        unit = self.unit
-        address = "burst" if unit.err_addr is None else f"{unit.err_addr:x}"
-        self.sequence.append(f"errors {unit.err_status:x} {unit.err_desc:x} {address}")
 
     def check_bound(self, completion):
         desc = completion.desc

@@ -580,8 +580,9 @@ class Completion:
 class Unit:
     """Push checks, queue and in-order effect of accepted descriptors."""
 
-    def __init__(self, memory):
+    def __init__(self, memory, open_inputs=False):
         self.memory = memory
+        self.open_inputs = open_inputs
         self.pending = []
         self.records = []
         self.err_status = 0
@@ -624,7 +625,14 @@ class Unit:
         self.open_spans.extend(output_spans(desc))
 
     def complete(self, desc):
-        tensor = read_input(desc, self.memory)
+        try:
+            tensor = read_input(desc, self.memory)
+        except KeyError:
+            if not self.open_inputs:
+                raise
+            # an input byte is open, so only the cause of the record is known
+            self.forget_output(desc)
+            return Completion(desc, Record(desc.tag_value, CAUSE_OK, None))
         result = evaluate(desc, tensor)
         addresses = output_addresses(desc)
         self.memory.scatter(addresses, output_values(desc, result.codes))

@@ -4,6 +4,8 @@ import sys
 from dataclasses import dataclass, field
 from pathlib import Path
 
+import numpy as np
+
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import nlu_model as model  # noqa: E402
@@ -51,7 +53,7 @@ class Expectation:
 
     def __init__(self, memory, errors=(), strict=True):
         self.initial = memory.copy()
-        self.unit = model.Unit(memory)
+        self.unit = model.Unit(memory, open_inputs=not strict)
         self.errors = list(errors)
         self.strict = strict
         self.sequence = []
@@ -113,7 +115,7 @@ class Expectation:
         words = line.split()
         self.sequence.append(line)
         if words[0] in UNCERTAIN:
-            self.cycles += int(words[1]) + (IN_BURST_WAIT if words[0] == "abort_in_burst" else 0)
+            self.cycles += int(words[1])
             self.in_burst += words[0] == "abort_in_burst"
             if words[0] == "reset_at":
                 self.reset()
@@ -154,29 +156,40 @@ class Expectation:
             if model.error_causes(desc, self.errors) or unit.failed:
                 raise GenerationError(f"tag {desc.tag_value:x} meets both an error and an "
                                       f"abort")
-        for completion in unit.run_abort():
+        completions = unit.run_abort()
+        owned = []
+        for completion in completions:
             desc = completion.desc
+            if completion.result is None:
+                raise GenerationError(f"tag {desc.tag_value:x} reads open bytes and meets an "
+                                      f"abort")
             self.check_bound(completion)
             self.abort_spans.extend(model.output_spans(desc))
-            for low, high in model.output_spans(desc):
-                data = self.final_bytes(completion, low, high)
-                self.out_ok.extend(byte_lines("out_ok", low, data, prefix=f"{desc.tag_value:x} "))
+            addresses = model.output_addresses(desc).ravel()
+            values = model.output_values(desc, completion.result.codes).ravel()
+            keep = ~np.isin(addresses, model.shared_output_bytes(desc))
+            owned.append((desc, addresses[keep], values[keep]))
             self.record_lines.append(f"record_abort {desc.tag_value:x} "
                                      f"{completion.record.saturated}")
             self.counts["abort"] += 1
+
+        # a byte that a later descriptor of the group writes is that descriptor's to check
+        for index, (desc, addresses, values) in enumerate(owned):
+            later = [other for _, other, _ in owned[index + 1:]]
+            if later:
+                keep = ~np.isin(addresses, np.concatenate(later))
+                addresses, values = addresses[keep], values[keep]
+            order = np.argsort(addresses)
+            addresses, values = addresses[order], values[order]
+            breaks = np.flatnonzero(np.diff(addresses) != 1) + 1
+            for run_addresses, run_values in zip(np.split(addresses, breaks),
+                                                 np.split(values, breaks)):
+                if run_addresses.size:
+                    self.out_ok.extend(byte_lines("out_ok", int(run_addresses[0]),
+                                                  run_values.tobytes(),
+                                                  prefix=f"{desc.tag_value:x} "))
         self.sequence.append("errors_abort")
         self.aborted = True
-
-    def final_bytes(self, completion, low, high):
-        """Bytes of one output span as the descriptor writes them, before later ones."""
-        desc = completion.desc
-        values = model.output_values(desc, completion.result.codes).ravel()
-        addresses = model.output_addresses(desc).ravel()
-        data = bytearray(high - low + 1)
-        inside = (addresses >= low) & (addresses <= high)
-        for address, value in zip(addresses[inside].tolist(), values[inside].tolist()):
-            data[address - low] = value
-        return data
 
     def account_all(self, completions):
         for completion in completions:
@@ -185,7 +198,12 @@ class Expectation:
     def account(self, completion):
         record = completion.record
         desc = completion.desc
-        if record.cause == model.CAUSE_OK:
+        if record.cause == model.CAUSE_OK and record.saturated is None:
+            self.counts["ok"] += 1
+            self.notes.append(f"tag {desc.tag_value:x} reads bytes that an earlier descriptor "
+                              f"left open, so its output and count are not checked")
+            count = "-"
+        elif record.cause == model.CAUSE_OK:
             self.counts["ok"] += 1
             self.check_bound(completion)
             count = str(record.saturated)
@@ -247,8 +265,6 @@ class Expectation:
 
     def out_lines(self, low, high):
         """out lines for the known bytes of a span, split around open bytes."""
-        import numpy as np
-
         addresses = np.arange(low, high + 1, dtype=np.int64)
         known = self.unit.memory.known(addresses)
         edges = np.flatnonzero(np.diff(np.concatenate(([0], known.astype(np.int8), [0]))))
@@ -256,5 +272,8 @@ class Expectation:
             data = self.unit.memory.read(low + int(start), int(stop - start))
             yield from byte_lines("out", low + int(start), data)
 
+    def comment(self, line):
+        self.sequence.append(line)
+
     def timeout(self):
-        return 40_000 + 8 * self.cycles
+        return 100_000 + 10 * self.cycles + IN_BURST_WAIT * self.in_burst

@@ -342,3 +342,67 @@ def test_abort_outcomes_and_stimulus():
     assert "may_write 2000 2017" in lines
     assert not any(line.startswith("out ") for line in lines)
     assert any(line.startswith("out_ok 2 3000 ") for line in lines)
+
+
+# drawn runs
+
+
+def drawn_text():
+    import rand_expect  # noqa: F401
+
+    lines = ["seed 9", "rd_latency 50 300", "wr_latency 50 300", "stall 10"]
+    memory = bytes((i * 37 + 11) % 256 for i in range(64))
+    tags = iter(range(1, 100))
+
+    def desc(in_base, out_base, malformed=False):
+        d = legal_desc(tag=next(tags), in_base=in_base, out_base=out_base)
+        if malformed:
+            d.func = 6
+        return "desc " + " ".join(f"{w:x}" for w in d.words())
+
+    lines.append("# segment 1 count 10 delay 0")
+    for index in range(10):
+        lines.append(f"mem {0x10000 + 0x100 * index:x} {memory[:24].hex()}")
+        lines.append(desc(0x10000 + 0x100 * index, 0x20000 + 0x100 * index, index == 9))
+    lines.append("wait_idle")
+    lines.append("# segment 6 count 1 delay 0")
+    lines.append("abort_at 0")
+    lines.append(desc(0x10000, 0x30000))
+    lines.append("wait_idle")
+    lines.append("# segment 3 count 2 delay 0")
+    lines.append("error 11103 11103 read decerr")
+    for index in range(3):
+        lines.append(f"mem {0x11000 + 0x100 * index:x} {memory[:24].hex()}")
+        lines.append(desc(0x11000 + 0x100 * index, 0x40000 + 0x100 * index))
+    lines.append("wait_idle")
+    lines.append("# segment 4 count 2 delay 100")
+    lines.append(desc(0x10000, 0x50000))
+    lines.append(desc(0x50000, 0x50000))
+    lines.append("abort_at 100")
+    lines.append("wait_idle")
+    lines.append("# segment 5 count 1 delay 10")
+    lines.append(desc(0x10200, 0x60000))
+    lines.append("reset_at 10")
+    lines.append(desc(0x60000, 0x70000))
+    lines.append("wait_idle")
+    return "\n".join(lines) + "\n"
+
+
+def test_drawn_run():
+    import rand_expect
+
+    lines, expectation = rand_expect.expect(rand_expect.DrawnFile(drawn_text()))
+    records = [line.rsplit(" ", 1)[0] for line in lines if line.startswith("record")]
+    # queue full: nine accepted after retries, the malformed tenth refused for a slot
+    assert records[:9] == [f"record {tag:x} 0" for tag in range(1, 10)]
+    assert "push_expect refused 2" in lines
+    # idle abort, then an error segment
+    assert records[9:13] == ["record b 0", "record c 0", "record d 4", "record e 6"]
+    assert "record d 4 -" in lines and "record e 6 0" in lines
+    assert records[13:15] == ["record_abort f", "record_abort 10"]
+    # the reader of the reset descriptor's output cannot be predicted
+    assert records[15:] == ["record 12 0"] and "record 12 0 -" in lines
+    assert "errors 10 d burst" in lines and "errors_abort" in lines
+    assert any(line.startswith("out_ok 10 50000 ") for line in lines)
+    assert not any(line.startswith("out_ok f ") for line in lines)
+    assert expectation.counts["lost"] == 1

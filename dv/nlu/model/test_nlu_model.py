@@ -402,7 +402,7 @@ def test_drawn_run():
     assert records[13:15] == ["record_abort f", "record_abort 10"]
     # the reader of the reset descriptor's output cannot be predicted
     assert records[15:] == ["record 12 0"] and "record 12 0 -" in lines
-    assert "errors 10 d burst" in lines and "errors_abort" in lines
+    assert "errors 10 4000d burst" in lines and "errors_abort" in lines
     assert any(line.startswith("out_ok 10 50000 ") for line in lines)
     assert not any(line.startswith("out_ok f ") for line in lines)
     assert expectation.counts["lost"] == 1

@@ -117,8 +117,8 @@ The segment kinds are numbered as in the engine's drawn file:
        after it.
    * - 6
      - idle abort
-     - ``abort_at 0`` with nothing pending, then one descriptor that must be
-       refused with check 1.
+     - ``abort_at 0`` with nothing pending, which does nothing, then one
+       descriptor that must complete normally.
    * - 7
      - chain error
      - A chain with one error range, and in one segment of four a second.

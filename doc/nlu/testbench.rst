@@ -36,7 +36,8 @@ their engine meaning unless the table says otherwise.
      - Percent probability per cycle of stalling each AR, AW, R and W
        handshake (decimal).
    * - ``timeout N``
-     - Watchdog limit in cycles (decimal).
+     - Watchdog limit in cycles (decimal). Unless a case gives it, it is
+       computed as for random runs (see "Random runs").
    * - ``error LO HI KIND RESP``
      - Bursts that touch a byte of the closed range LO to HI get RESP
        (``slverr`` or ``decerr``). KIND is ``read``, ``write`` or ``both``.
@@ -72,14 +73,19 @@ their engine meaning unless the table says otherwise.
      - Bytes in the closed range may be written any number of times with any
        value.
    * - ``out_ok TAG ADDR BYTES``
-     - Expected final content of the output of descriptor TAG, checked only
-       when its record is OK. A ``may_write`` range covers the bytes.
+     - Content of the output of descriptor TAG when the block is idle at the
+       next ``wait_idle`` (or at the end), checked only when its record is
+       OK. A ``may_write`` range covers the bytes. Bytes that a later
+       descriptor of the same group also writes belong to that descriptor's
+       ``out_ok`` lines alone.
    * - ``record TAG CAUSE SAT``
      - The next expected record: tag, cause (decimal) and saturation count
        (decimal). SAT is exact, and ``-`` leaves it unchecked. The generator
        gives an exact count for OK records, zero for CANCELLED records and
-       ``-`` for SLVERR, DECERR and ABORTED records, whose counts the
-       specification leaves open.
+       ``-`` for SLVERR and DECERR records, whose counts the specification
+       leaves open. An OK record also gets ``-`` when its descriptor reads
+       bytes that an earlier failed, aborted or lost descriptor left open,
+       and its output is then a ``may_write`` range.
    * - ``record_abort TAG SAT``
      - The next record belongs to a descriptor that an abort can reach. It
        is OK with count SAT (decimal), ABORTED with any count, or CANCELLED

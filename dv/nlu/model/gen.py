@@ -163,6 +163,8 @@ class Generator:
             setattr(desc, name, value & 0xFFFF_FFFF)
         for name, value in spec.get("set", {}).items():
             setattr(desc, name, getattr(desc, name) | value)
+        for name, value in spec.get("add", {}).items():
+            setattr(desc, name, (getattr(desc, name) + value) & 0xFFFF_FFFF)
         return desc
 
     def error_range(self, spec):

@@ -406,3 +406,18 @@ def test_drawn_run():
     assert any(line.startswith("out_ok 10 50000 ") for line in lines)
     assert not any(line.startswith("out_ok f ") for line in lines)
     assert expectation.counts["lost"] == 1
+
+
+# cases
+
+CASES = sorted((Path(__file__).resolve().parents[1] / "tests" / "cases").glob("*.json"))
+
+
+@pytest.mark.parametrize("case", CASES, ids=[case.stem for case in CASES])
+def test_case_generates(case, tmp_path):
+    import json
+
+    import gen
+
+    gen.generate(json.loads(case.read_text()), tmp_path)
+    assert (tmp_path / "stim.txt").stat().st_size

@@ -1,0 +1,211 @@
+Nonlinear unit test plan
+========================
+
+The nonlinear unit is verified at three levels. The arithmetic of the
+specification's "Evaluation" section is modelled bit for bit in
+``dv/nlu/model/nlu_num.py``, which the evaluator's unit tests import, and the
+enumerations behind the error bound run in ``dv/nlu/model/bound.py``
+(``make nlu-bound``). The transaction-level model in
+``dv/nlu/model/nlu_model.py`` turns a memory image and a sequence of pushes,
+aborts and error ranges into the expected refusals, records, error registers
+and output bytes. The top-level testbench runs directed cases from
+``dv/nlu/tests/cases`` and random runs drawn by its own classes, both turned
+into stimulus files by the model, as described in the testbench document.
+
+Every stimulus file is checked against the specification's error bound when
+it is generated. For SIGMOID and TANH every one of the 256 table entries of a
+descriptor is compared with the exact value f·2^Q + ``ZY`` at 40 significant
+digits, and for softmax every element of every vector is, with ε taken for the
+function, Q and vector length. An unsaturated output must lie within 1/2 + ε
+of the exact value, and a saturated one must be the clamp value with the exact
+value at least 1/2 − ε beyond the clamp. A case whose expected outputs break
+the bound fails generation. Softmax elements are first screened in double
+precision with a margin above its rounding error, and only the elements that
+the screen cannot settle are computed at full precision.
+
+Model checks
+------------
+
+``python3 -m pytest -q dv/nlu/model`` runs the model's self-tests and
+generates every case. The self-tests compare the model with values worked by
+hand from the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Expected value
+   * - SIGMOID at t = 0
+     - 2^(Q−1) + ``ZY`` for Q from 1 to 15, and 1 + ``ZY`` at Q = 0
+   * - Softmax of one element
+     - 2^Q + ``ZY``, saturated to 127 at 8-bit output with Q = 7
+   * - Classifier, 1,000 equal terms at Q = 15
+     - 33 for every element, with S, e, Mn, R and r worked out by hand
+   * - Ties for the maximum
+     - equal outputs for the tied elements, each ratio(2^36, S)
+   * - Saturation at 8 bits
+     - SIGMOID clamps to 127, TANH reaches −128 unsaturated at Q = 7 and
+       saturates with ``ZY`` = −1
+   * - Push checks
+     - each check 1 to 9 on the first failing condition, with the legal
+       neighbour of every limit accepted
+   * - Stage functions
+     - exp(0) = 2^36, exp(2^36) = 0, recip at both ends of S, the table
+       entry format with its sign extension
+
+``make nlu-bound`` checks every table entry against its exact factor, the
+figures δ, ρ and ε of the specification, R for every Mn, exp over 8.4
+million arguments in all 32 chunks of i against an extended-precision
+reference, and 20,000 sampled ratio stages. The specification gives the
+number of table entries as 927, but T0 to T4 hold 32 + 3·256 + 128 = 928, so
+the count check fails until the specification is corrected. The failure is
+listed in ``dv/known_failures.txt``.
+
+Features
+--------
+
+Case names refer to the files in ``dv/nlu/tests/cases``. The AXI monitor,
+the scoreboard and the register checks run in every case, so the table names
+only the cases that aim at a feature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Feature
+     - Cases
+   * - Every function in both layouts at both output widths
+     - ``sigmoid_8``, ``sigmoid_16``, ``tanh_8``, ``tanh_16``,
+       ``softmax_c_8``, ``softmax_c_16``, ``softmax_s_8``, ``softmax_s_16``
+   * - Unaligned bases, pitches that are not multiples of 16
+     - ``unaligned_pitched``
+   * - Exactly in-place descriptors
+     - ``in_place``, ``chain_reads_output``, ``abort_chain``
+   * - A descriptor that reads an earlier output or writes over an earlier
+       input
+     - ``chain_reads_output``, ``dependent_gap``
+   * - Shapes 1×1×1, 1×1×1000 and 512-wide rows
+     - ``shape_1x1x1``, ``classifier``, ``wide_rows``
+   * - Scale limits
+     - ``scale_tiny``, ``scale_huge``
+   * - Zero points at their limits, Q = 0 and Q = 15
+     - ``zero_points``, ``q_limits``
+   * - Softmax of one element, ties for the maximum
+     - ``softmax_one_element``, ``softmax_ties``, ``classifier``
+   * - Saturation and its count
+     - ``saturation_8bit``, ``zero_points``, ``softmax_one_element``
+   * - The largest softmax vector and error bound
+     - ``softmax_s_512x512``
+   * - SLVERR and DECERR on reads and writes, cancellation of later
+       descriptors, ``ERR_STATUS``, ``ERR_DESC`` and ``ERR_ADDR``
+     - ``slverr_read``, ``decerr_read``, ``slverr_write``, ``decerr_write``
+   * - An error right behind an earlier descriptor's last reads
+     - ``error_behind_reads_slverr``, ``error_behind_reads_decerr``
+   * - Abort in a write burst, with several descriptors running or queued
+     - ``abort_in_write_burst``, ``abort_two_running``, ``abort_chain``
+   * - Push checks 3 to 9 and their order
+     - ``malformed_checks``
+   * - Refusals with checks 1 and 2
+     - ``refusals_1_2``
+   * - Throughput and the gap between descriptors
+     - ``perf_planar``, ``perf_interleaved``, ``dependent_gap``
+
+Review findings
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 60
+
+   * - Finding
+     - Subject
+     - Cases and checks
+   * - N1
+     - Throughput of every walk
+     - ``perf_planar`` and ``perf_interleaved`` run every function at 8-bit
+       output and SIGMOID and TANH at 16-bit output on 56×56×64 tensors
+       under read and write-response latency of 50 to 300 cycles and 10 %
+       stalls, with ``beat_cycles_max`` of 1.25 on the busier channel and
+       ``gap_max`` of 64 cycles between back-to-back descriptors.
+   * - N2
+     - An error behind an earlier descriptor's last reads
+     - ``error_behind_reads_slverr`` and ``error_behind_reads_decerr``
+       put the error on the first input byte of the second descriptor. The
+       first descriptor's bytes and record must be exact and the third is
+       cancelled. In the DECERR case the first descriptor writes 16-bit
+       output, so its writes are still due when the error arrives.
+   * - N3
+     - Dependent gap
+     - ``dependent_gap`` and ``chain_reads_output`` require with
+       ``gap_min`` that a reader issues its first read no earlier than the
+       last write response of its producer, and ``dependent_gap`` also
+       places an output over the producer's input.
+   * - N4
+     - Classifier
+     - ``classifier`` runs SOFTMAX_C on 1,000 contiguous channels of one
+       pixel at both widths, and the self-tests work its ratio by hand.
+   * - N5
+     - Exhaustive stage checks
+     - ``make nlu-bound`` enumerates the tables and the reciprocal, and the
+       evaluator's unit tests compare the RTL stages with ``nlu_num.py``.
+
+Cover points
+------------
+
+The testbench is expected to declare these covergroups. The column on the
+right names the cases that aim at a bin, and the random runs are meant to hit
+every bin as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Covergroup
+     - Cover points and bins
+     - Hit by
+   * - ``desc_cg``, at every accepted push
+     - function (4), output width (2) and their cross, layout (planar,
+       interleaved, other) crossed with function, Q (0, 1 to 6, 7, 8 to 14,
+       15), M (1, 2 to 65,534, 65,535), K (0, 1 to 30, 31), ``ZX`` (−128,
+       inside, 127), ``ZY`` (each limit of the output width, inside), W (1,
+       2 to 15, 16 to 511, 512), H (1, 2 to 511, 512), C (1, 2 to 63, 64 to
+       1,023, 1,024), softmax vector length (1, 2 to 1,024, 1,025 to
+       262,143, 262,144), input and output base 16-byte aligned or not, row
+       pitch a multiple of 16 or not, exactly in place
+     - the function cases, ``unaligned_pitched``, ``in_place``,
+       ``classifier``, ``wide_rows``, the limit cases,
+       ``softmax_s_512x512``
+   * - ``push_cg``, at every push
+     - check code 0 to 9, slots in use 0 to 8, malformed push with every
+       slot taken
+     - ``malformed_checks``, ``refusals_1_2``
+   * - ``record_cg``, at every record
+     - cause (OK, SLVERR, DECERR, ABORTED, CANCELLED) crossed with function,
+       saturation count zero or not, CANCELLED given by a refusal with
+       check 1
+     - the error and abort cases, ``saturation_8bit``
+   * - ``error_cg``, at every SLVERR or DECERR record
+     - response (SLVERR, DECERR) crossed with direction (read, write),
+       earlier descriptor still running at the error, later descriptors
+       cancelled (0, 1, 2 or more)
+     - the error cases
+   * - ``abort_cg``, at every write to ``CTRL.ABORT``
+     - descriptors pending (0, 1, 2 or more), inside a write burst, queued
+       descriptors at the abort, abort during an error drain
+     - the abort cases, random runs
+   * - ``order_cg``, at every accepted push
+     - reads an earlier output, writes over an earlier input, runs while an
+       independent descriptor has bursts outstanding
+     - ``chain_reads_output``, ``dependent_gap``, ``abort_two_running``
+   * - ``read_cg``, at every AR handshake
+     - burst length (1, 2 to 31, 32), reads outstanding (1, 2 to 15, 16),
+       burst ending on a 4 KiB boundary
+     - the performance cases, ``softmax_s_512x512``
+   * - ``write_cg``, at every AW handshake
+     - burst length (1, 2 to 63, 64), writes outstanding (1, 2 to 7, 8),
+       first or last beat with a partial strobe
+     - the performance cases, ``unaligned_pitched``
+   * - ``irq_cg``, at every change of an interrupt
+     - ``irq_done`` and ``irq_error`` rising and falling under each enable
+     - every case

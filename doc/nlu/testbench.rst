@@ -138,6 +138,14 @@ their engine meaning unless the table says otherwise.
      - The cycles between the last B response of descriptor I and the first
        AR of descriptor J must be at least N (decimal). J reads I's output.
 
+The directives ``hold_records``, ``errors``, ``errors_abort``,
+``beat_cycles_max`` and ``gap_min`` and the ``keep`` form of ``push_expect``
+are new against the engine's reader. ``gap_max`` takes a fourth token, and
+the engine's ``util_min`` and ``reset_at`` interplay with record pops is
+unchanged. The count of a ``record`` line is exact where the engine's is an
+upper bound, and every ``record`` line the generator writes for a failed
+descriptor carries ``-``.
+
 A case that runs descriptors on the same memory follows the specification's
 ordering. Every ``out`` byte is the value after the last descriptor that
 writes it, and a byte written by two descriptors of the file is also inside a

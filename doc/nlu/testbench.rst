@@ -140,9 +140,8 @@ their engine meaning unless the table says otherwise.
 
 The directives ``hold_records``, ``errors``, ``errors_abort``,
 ``beat_cycles_max`` and ``gap_min`` and the ``keep`` form of ``push_expect``
-are new against the engine's reader. ``gap_max`` takes a fourth token, and
-the engine's ``util_min`` and ``reset_at`` interplay with record pops is
-unchanged. The count of a ``record`` line is exact where the engine's is an
+are new against the engine's reader, ``gap_max`` takes a fourth token, and
+``util_min`` is not used. The count of a ``record`` line is exact where the engine's is an
 upper bound, and every ``record`` line the generator writes for a failed
 descriptor carries ``-``.
 

@@ -138,8 +138,11 @@ class Generator:
             size = extent(channels, height, desc.in_row_pitch, desc.in_ch_pitch, width)
             desc.in_base = self.allocator.take(size, in_spec)
             tensor = draw_input(rng, (channels, height, width), in_spec, zx, function)
+            # a push refused for its range can reach past the address space
             addresses = model.input_addresses(desc)
-            self.memory.scatter(addresses, tensor.astype(np.int8).view(np.uint8))
+            inside = addresses <= model.ADDRESS_LIMIT
+            self.memory.scatter(addresses[inside],
+                                tensor.astype(np.int8).view(np.uint8)[inside])
 
         # output placement
         if spec.get("in_place"):

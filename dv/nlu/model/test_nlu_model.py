@@ -421,3 +421,115 @@ def test_case_generates(case, tmp_path):
 
     gen.generate(json.loads(case.read_text()), tmp_path)
     assert (tmp_path / "stim.txt").stat().st_size
+
+
+# stimulus files
+
+HEX = r"[0-9a-f]{1,8}"
+BYTES = r"(?:[0-9a-f]{2}){1,256}"
+GRAMMAR = [
+    r"#.*",
+    r"(seed|stall|timeout|abort_at|abort_in_burst|reset_at|error_bursts) \d+",
+    r"(rd|wr)_latency \d+ \d+",
+    rf"error {HEX} {HEX} (read|write|both) (slverr|decerr)",
+    rf"(mem|out) {HEX} {BYTES}",
+    rf"out_ok [0-9a-f]{{1,4}} {HEX} {BYTES}",
+    rf"may_write {HEX} {HEX}",
+    r"desc" + rf" {HEX}" * 12,
+    r"push_expect refused [1-9]( keep)?",
+    r"hold_records|wait_idle|errors_abort",
+    rf"errors {HEX} {HEX} ({HEX}|burst)",
+    r"record [0-9a-f]{1,4} \d (\d+|-)",
+    r"record_abort [0-9a-f]{1,4} \d+",
+    r"beat_cycles_max \d+ [0-9.]+ [RW]",
+    r"gap_max \d+ \d+ \d+ [RW]",
+    r"gap_min \d+ \d+ \d+",
+]
+
+
+def stim_lines(case, tmp_path):
+    import json
+
+    import gen
+
+    gen.generate(json.loads(case.read_text()), tmp_path)
+    return (tmp_path / "stim.txt").read_text().splitlines()
+
+
+@pytest.mark.parametrize("case", CASES, ids=[case.stem for case in CASES])
+def test_stim_grammar(case, tmp_path):
+    import re
+
+    patterns = [re.compile(pattern) for pattern in GRAMMAR]
+    for line in stim_lines(case, tmp_path):
+        assert any(pattern.fullmatch(line) for pattern in patterns), line
+
+
+def replay(lines):
+    """Expected bytes of a clean stimulus file, from the scalar stage functions."""
+    memory = {}
+    for line in lines:
+        words = line.split()
+        if words[0] == "mem":
+            for offset, value in enumerate(bytes.fromhex(words[2])):
+                memory[int(words[1], 16) + offset] = value
+    descs = []
+    for index, line in enumerate(lines):
+        words = line.split()
+        if words[0] == "desc":
+            refused = index + 1 < len(lines) and lines[index + 1].startswith("push_expect")
+            if not refused:
+                descs.append([int(word, 16) for word in words[1:]])
+    written = {}
+    for words in descs:
+        in_base, out_base, irp, icp, orp, ocp, shape, channels, func, scale, out_zero, _ = words
+        width, height, count = shape & 0x3FF, shape >> 16, channels
+        function, out16, q = func & 7, bool(func >> 4 & 1), func >> 8 & 0x1F
+        zx = model.to_signed(func >> 16, 8)
+        m, k, zy = scale & 0xFFFF, scale >> 16, model.to_signed(out_zero, 16)
+        step = 2 if out16 else 1
+        x = {(c, y, i): model.to_signed(memory[in_base + c * icp + y * irp + i], 8)
+             for c in range(count) for y in range(height) for i in range(width)}
+        codes = {}
+        if function < 2:
+            for key, value in x.items():
+                codes[key] = num.pointwise_code(function, value, m, k, zx, q, zy, out16)[0]
+        elif function == num.SOFTMAX_C:
+            for y in range(height):
+                for i in range(width):
+                    vector = [x[(c, y, i)] for c in range(count)]
+                    for c, (code, _) in enumerate(num.softmax_vector(vector, m, k, q, zy, out16)):
+                        codes[(c, y, i)] = code
+        else:
+            for c in range(count):
+                keys = [(c, y, i) for y in range(height) for i in range(width)]
+                result = num.softmax_vector([x[key] for key in keys], m, k, q, zy, out16)
+                for key, (code, _) in zip(keys, result):
+                    codes[key] = code
+        for (c, y, i), code in codes.items():
+            address = out_base + c * ocp + y * orp + step * i
+            for byte in range(step):
+                value = (code >> (8 * byte)) & 0xFF
+                memory[address + byte] = value
+                written[address + byte] = value
+    return written
+
+
+SMALL = [case for case in CASES if case.stem in (
+    "sigmoid_8", "sigmoid_16", "tanh_8", "tanh_16", "softmax_c_8", "softmax_c_16",
+    "softmax_s_8", "softmax_s_16", "unaligned_pitched", "in_place", "chain_reads_output",
+    "shape_1x1x1", "classifier", "q_limits", "zero_points", "softmax_ties",
+    "softmax_one_element", "saturation_8bit", "scale_tiny", "scale_huge", "malformed_checks")]
+
+
+@pytest.mark.parametrize("case", SMALL, ids=[case.stem for case in SMALL])
+def test_out_bytes_replay(case, tmp_path):
+    lines = stim_lines(case, tmp_path)
+    expected = replay(lines)
+    found = {}
+    for line in lines:
+        words = line.split()
+        if words[0] == "out":
+            for offset, value in enumerate(bytes.fromhex(words[2])):
+                found[int(words[1], 16) + offset] = value
+    assert found == expected

@@ -141,17 +141,17 @@ their engine meaning unless the table says otherwise.
 The directives ``hold_records``, ``errors``, ``errors_abort``,
 ``beat_cycles_max`` and ``gap_min`` and the ``keep`` form of ``push_expect``
 are new against the engine's reader, ``gap_max`` takes a fourth token, and
-``util_min`` is not used. The count of a ``record`` line is exact where the engine's is an
-upper bound, and every ``record`` line the generator writes for a failed
-descriptor carries ``-``.
+``util_min`` is not used. The count of a ``record`` line is exact where the
+engine's is an upper bound, and the generator writes ``-`` for every failed
+descriptor.
 
 A case that runs descriptors on the same memory follows the specification's
 ordering. Every ``out`` byte is the value after the last descriptor that
 writes it, and a byte written by two descriptors of the file is also inside a
 ``may_write`` range. Output bytes that two elements of one descriptor share
 (16-bit output under pitches that overlap) are given by ``may_write`` alone.
-The output of a descriptor that does not complete OK is a ``may_write``
-range from the first to the last byte of its output range.
+The output rows of a descriptor that does not complete OK are ``may_write``
+ranges.
 
 A push refused with check 1 while the expected record at its place has cause
 CANCELLED stands for that record, as in the engine's testbench. An abort
@@ -161,11 +161,12 @@ idle abort is not followed by a refusal with check 1. The ``keep`` form of
 abort that finds descriptors pending and the next ``wait_idle``, because
 whether the drain refuses that push depends on timing.
 
-The generator assumes that error ranges lie on element bytes of one
-descriptor's input or output and that every other tensor is at least a
-16-byte word away, so that exactly one descriptor meets each range. The
-earliest accepted descriptor that meets a range fails, every later one in the
-same ``wait_idle`` group is cancelled, and the earlier ones complete OK.
+The generator takes the read bursts of a descriptor to cover the 16-byte
+words of its input rows and its write bursts those of its output rows, so
+error ranges must lie on element bytes, with unrelated tensors at least a
+word away. The earliest accepted descriptor whose bursts meet a range fails,
+every later one in the same ``wait_idle`` group is cancelled, and the earlier
+ones complete OK.
 
 Every ``out`` byte must be written exactly once, and every write outside the
 ``out`` and ``may_write`` bytes fails the test. A read may touch any byte of

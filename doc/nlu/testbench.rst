@@ -176,7 +176,7 @@ The generator checks its own expectations before it writes the file. Every
 unsaturated output must lie within 1/2 + ε of the exact value f·2^Q + ZY,
 with ε of the specification's error bound for the function, Q and vector
 length, and a saturated output must be the clamp value with the exact value
-at or beyond the clamp less 1/2 + ε. A case that breaks the bound fails
+at least 1/2 − ε beyond the clamp. A case that breaks the bound fails
 generation, and the generator prints the largest distance found per
 descriptor.
 

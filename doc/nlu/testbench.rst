@@ -137,6 +137,8 @@ their engine meaning unless the table says otherwise.
    * - ``gap_min I J N``
      - The cycles between the last B response of descriptor I and the first
        AR of descriptor J must be at least N (decimal). J reads I's output.
+       Bursts are told apart by address, so J never writes over I's output
+       in a case with this line.
 
 The directives ``hold_records``, ``errors``, ``errors_abort``,
 ``beat_cycles_max`` and ``gap_min`` and the ``keep`` form of ``push_expect``

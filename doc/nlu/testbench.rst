@@ -128,7 +128,10 @@ their engine meaning unless the table says otherwise.
        times the beats that descriptor I moves on channel CH, ``R`` or
        ``W``. The monitor counts the R beats of bursts in the 16-byte words
        of the descriptor's input range and the W beats of bursts in the
-       words of its output range.
+       words of its output range. ``REC_CYCLES`` starts when the descriptor
+       leaves the queue, which can be long before its first burst when it
+       is pushed behind another, so a case gives this line only for a
+       descriptor pushed with the block idle.
    * - ``gap_max I J N CH``
      - On the busier data channel of descriptor J, the cycles without a
        beat between the last beat of descriptor I and the first beat of

@@ -109,7 +109,8 @@ only the cases that aim at a feature.
    * - Refusals with checks 1 and 2
      - ``refusals_1_2``
    * - Throughput and the gap between descriptors
-     - ``perf_planar``, ``perf_interleaved``, ``dependent_gap``
+     - ``perf_planar``, ``perf_interleaved``, ``perf_back_to_back``,
+       ``dependent_gap``
 
 Review findings
 ---------------
@@ -126,8 +127,9 @@ Review findings
      - ``perf_planar`` and ``perf_interleaved`` run every function at 8-bit
        output and SIGMOID and TANH at 16-bit output on 56×56×64 tensors
        under read and write-response latency of 50 to 300 cycles and 10 %
-       stalls, with ``beat_cycles_max`` of 1.25 on the busier channel and
-       ``gap_max`` of 64 cycles between back-to-back descriptors.
+       stalls, one at a time, with ``beat_cycles_max`` of 1.25 on the busier
+       channel. ``perf_back_to_back`` runs the same descriptors back to back
+       with ``gap_max`` of 64 cycles.
    * - N2
      - An error behind an earlier descriptor's last reads
      - ``error_behind_reads_slverr`` and ``error_behind_reads_decerr``

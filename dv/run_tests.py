@@ -22,6 +22,12 @@ EXPECTER = ROOT / "dv" / "model" / "rand_expect.py"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 DESIGN_LISTS = ["rtl/gw.f", "rtl/chk/chk.f"]
 TESTBENCH_LIST = "dv/tb/tb.f"
+TOP_MODULE = "tb_top"
+BUILD_NAME = "tb"
+# sources whose line and branch coverage counts towards the target, and lines left out of it
+# as (source, line number) with the reason
+COVER_SOURCES = "rtl/"
+COVER_EXCLUDE = {}
 
 # directed tests of the testbench itself, each run on these seeds
 DIRECTED = {
@@ -161,7 +167,7 @@ def build(build_dir, coverage, design, jobs):
         "-F",
         TESTBENCH_LIST,
         "--top-module",
-        "tb_top",
+        TOP_MODULE,
         "-Mdir",
         str(build_dir / "obj"),
         "-o",
@@ -372,7 +378,9 @@ def merge_coverage(build_dir, results):
     for line in info.read_text().splitlines():
         if line.startswith("SF:"):
             source = line[3:]
-        elif not source.startswith("rtl/"):
+        elif not source.startswith(COVER_SOURCES):
+            continue
+        elif line.startswith(("DA:", "BRDA:")) and (source, line.split(":")[1].split(",")[0]) in COVER_EXCLUDE:
             continue
         elif line.startswith("DA:"):
             number, count = line[3:].split(",")[:2]
@@ -383,6 +391,8 @@ def merge_coverage(build_dir, results):
             key = (source, number, block, branch)
             branches[key] = branches.get(key, False) or (count not in ("-", "0"))
     met = True
+    for (source, number), reason in sorted(COVER_EXCLUDE.items()):
+        print(f"excluded {source}:{number}: {reason}")
     for kind, points in (("lines", lines), ("branches", branches)):
         if not points:
             print(f"rtl {kind}: no coverage points found")
@@ -426,7 +436,7 @@ def main():
     global CASES
     if args.cases:
         CASES = Path(args.cases).resolve()
-    build_dir = ROOT / "build" / ("tb_cov" if args.coverage else "tb")
+    build_dir = ROOT / "build" / (BUILD_NAME + ("_cov" if args.coverage else ""))
     if args.define:
         args.design = (args.design or DESIGN_LISTS) + [f"+define+{name}" for name in args.define]
         digest = zlib.crc32(" ".join(args.define).encode())

@@ -13,7 +13,7 @@ typedef struct packed {
 class gw_tb_axi_monitor;
   virtual gw_tb_axi_if vif;
   virtual gw_tb_apb_if apb;
-  gw_tb_coverage coverage;
+  gw_tb_sampler coverage;
 
   bit trace;
   int read_outstanding_max = 16;
@@ -53,7 +53,7 @@ class gw_tb_axi_monitor;
   longint r_beats;
   longint w_beats;
 
-  function new(virtual gw_tb_axi_if axi, virtual gw_tb_apb_if apb_bus, gw_tb_coverage cov);
+  function new(virtual gw_tb_axi_if axi, virtual gw_tb_apb_if apb_bus, gw_tb_sampler cov);
     vif = axi;
     apb = apb_bus;
     coverage = cov;

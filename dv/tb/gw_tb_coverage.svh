@@ -1,4 +1,28 @@
-class gw_tb_coverage;
+// sampling hooks of the environment and the AXI monitor, which each testbench implements
+class gw_tb_sampler;
+  virtual function void sample_push(bit [31:0] words[12], int code, int slots);
+  endfunction
+
+  virtual function void sample_record(int record_cause, bit [31:0] count);
+  endfunction
+
+  virtual function void sample_read(bit [31:0] address, int burst_beats, int in_flight);
+  endfunction
+
+  virtual function void sample_write(bit [31:0] address, int burst_beats, int in_flight);
+  endfunction
+
+  virtual function void sample_strobe(bit [15:0] strobe);
+  endfunction
+
+  virtual function void sample_response(bit [1:0] response);
+  endfunction
+
+  virtual function void sample_event(int kind);
+  endfunction
+endclass
+
+class gw_tb_coverage extends gw_tb_sampler;
   int kernel;
   int stride;
   bit pool;
@@ -118,7 +142,7 @@ class gw_tb_coverage;
     event_cg = new();
   endfunction
 
-  function void sample_push(bit [31:0] words[12], int code, int slots);
+  virtual function void sample_push(bit [31:0] words[12], int code, int slots);
     int k = words[10][1:0] == 1 ? 1 : 3;
     int conv_height;
     int conv_width;
@@ -148,37 +172,37 @@ class gw_tb_coverage;
     layer_cg.sample();
   endfunction
 
-  function void sample_record(int record_cause, bit [31:0] count);
+  virtual function void sample_record(int record_cause, bit [31:0] count);
     cause = record_cause;
     saturated = count != 0;
     record_cg.sample();
   endfunction
 
-  function void sample_read(bit [31:0] address, int burst_beats, int in_flight);
+  virtual function void sample_read(bit [31:0] address, int burst_beats, int in_flight);
     beats = burst_beats;
     outstanding = in_flight;
     page_end = int'(address[11:0]) + 16 * burst_beats == 4096;
     read_cg.sample();
   endfunction
 
-  function void sample_write(bit [31:0] address, int burst_beats, int in_flight);
+  virtual function void sample_write(bit [31:0] address, int burst_beats, int in_flight);
     beats = burst_beats;
     outstanding = in_flight;
     page_end = int'(address[11:0]) + 16 * burst_beats == 4096;
     write_cg.sample();
   endfunction
 
-  function void sample_strobe(bit [15:0] strobe);
+  virtual function void sample_strobe(bit [15:0] strobe);
     strobe_kind = strobe == 0 ? 0 : strobe == 16'hffff ? 2 : 1;
     strobe_cg.sample();
   endfunction
 
-  function void sample_response(bit [1:0] response);
+  virtual function void sample_response(bit [1:0] response);
     resp = response;
     response_cg.sample();
   endfunction
 
-  function void sample_event(int kind);
+  virtual function void sample_event(int kind);
     event_kind = kind;
     event_cg.sample();
   endfunction

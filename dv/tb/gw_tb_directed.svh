@@ -830,7 +830,7 @@ class gw_tb_directed;
       env.expect_read(env.RegStaging + 12'h2c, 32'h0000_5a5a, "D_TAG written in the first cycle");
       env.write(env.RegStaging + 12'h2c, 32'h0);
     end else begin
-      env.expect_read(env.RegId, env.IdValue, "ID read in the first cycle");
+      env.expect_read(env.RegId, env.id_value, "ID read in the first cycle");
     end
     layers.delete();
   endtask

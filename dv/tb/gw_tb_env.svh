@@ -39,10 +39,14 @@ class gw_tb_env;
   gw_tb_apb_driver apb;
   gw_tb_axi_memory axi;
   gw_tb_axi_monitor monitor;
-  gw_tb_coverage coverage;
+  gw_tb_sampler coverage;
 
   longint cycle;
   string test_name;
+
+  // values that differ between the blocks that share this environment
+  bit [31:0] id_value = IdValue;
+  bit [11:0] rec_pop = RegRecPop;
 
   // completion slots in push order, each naming its descriptor
   int slot_desc[$];
@@ -66,7 +70,9 @@ class gw_tb_env;
   bit previous_irq_error;
   bit [31:0] next_free;
 
-  function new(virtual gw_tb_apb_if apb_bus, virtual gw_tb_axi_if axi_bus);
+  function new(virtual gw_tb_apb_if apb_bus, virtual gw_tb_axi_if axi_bus,
+               gw_tb_sampler sampler = null);
+    gw_tb_coverage layer_coverage;
     apb_vif = apb_bus;
     axi_vif = axi_bus;
     rng = new(1);
@@ -76,7 +82,12 @@ class gw_tb_env;
     board = new();
     apb = new(apb_vif, rng);
     axi = new(axi_vif, memory, memory_rng, plan, board);
-    coverage = new();
+    if (sampler == null) begin
+      layer_coverage = new();
+      coverage = layer_coverage;
+    end else begin
+      coverage = sampler;
+    end
     monitor = new(axi_vif, apb_vif, coverage);
   endfunction
 
@@ -163,7 +174,7 @@ class gw_tb_env;
       expect_read(RegStaging + 12'h2c, 32'h0000_5a5a, "D_TAG written in the first cycle");
       write(RegStaging + 12'h2c, 32'h0);
     end else begin
-      expect_read(RegId, IdValue, "ID read in the first cycle");
+      expect_read(RegId, id_value, "ID read in the first cycle");
     end
   endtask
 
@@ -244,7 +255,7 @@ class gw_tb_env;
     end
   endtask
 
-  task read_record(output gw_tb_rec_regs_t record, output bit valid);
+  virtual task read_record(output gw_tb_rec_regs_t record, output bit valid);
     bit [31:0] info;
     read(RegRecInfo, info);
     valid = info[31];
@@ -273,7 +284,7 @@ class gw_tb_env;
     return 1;
   endfunction
 
-  task check_error_state(gw_tb_rec_regs_t record);
+  virtual task check_error_state(gw_tb_rec_regs_t record);
     bit [31:0] value;
     bit [31:0] status;
     bit [31:0] layer;
@@ -314,13 +325,7 @@ class gw_tb_env;
     end else begin
       expected = board.records[record_base+next_slot];
 
-      // before an abort every layer completes, the one it hits is aborted, later ones cancelled
-      if (expected.cause == CauseAbortGroup) begin
-        if (abort_hit) expected.cause = CauseCancelled;
-        else if (record.cause == CauseAbort) expected.cause = CauseAbort;
-        else expected.cause = CauseOk;
-        if (record.cause == CauseAbort) abort_hit = 1;
-      end
+      if (expected.cause == CauseAbortGroup) expected.cause = abort_group_cause(record.cause);
       if (record.tag != expected.tag || record.cause != expected.cause ||
           (expected.cause == CauseOk && expected.saturated >= 0 &&
            longint'(record.saturated) != expected.saturated))
@@ -328,19 +333,32 @@ class gw_tb_env;
                          "record %0d: tag %04h cause %0d saturated %0d, expected %04h %0d %0d",
                          record_base + next_slot, record.tag, record.cause, record.saturated,
                          expected.tag, expected.cause, expected.saturated));
-
-      // a failed or cancelled layer counts part of its full run
-      if (expected.cause != CauseOk && expected.saturated >= 0 &&
-          longint'(record.saturated) > expected.saturated)
-        gw_tb_log::error($sformatf("record %04h cause %0d saturated %0d, above its full run of %0d",
-                                   record.tag, record.cause, record.saturated,
-                                   expected.saturated));
     end
+    check_record_fields(record, expected);
+    resolved_tags[record.tag] = 1;
+    if (record.cause == CauseOk) completed_tags[record.tag] = 1;
+    next_slot++;
+  endfunction
+
+  // before an abort every layer completes, the one it hits is aborted, later ones cancelled
+  virtual function int abort_group_cause(int cause);
+    int expected;
+    if (abort_hit) expected = CauseCancelled;
+    else if (cause == CauseAbort) expected = CauseAbort;
+    else expected = CauseOk;
+    if (cause == CauseAbort) abort_hit = 1;
+    return expected;
+  endfunction
+
+  // the saturation count of a failed layer and the record's cycle counts
+  virtual function void check_record_fields(gw_tb_rec_regs_t record, gw_tb_record_t expected);
+    if (expected.cause != CauseOk && expected.saturated >= 0 &&
+        longint'(record.saturated) > expected.saturated)
+      gw_tb_log::error($sformatf("record %04h cause %0d saturated %0d, above its full run of %0d",
+                                 record.tag, record.cause, record.saturated, expected.saturated));
     if (record.cause != CauseOk && record.busy == 0 && record.saturated != 0)
       gw_tb_log::error($sformatf("record %04h cause %0d saturated %0d without a beat", record.tag,
                                  record.cause, record.saturated));
-    resolved_tags[record.tag] = 1;
-    if (record.cause == CauseOk) completed_tags[record.tag] = 1;
     if (record.cause == CauseOk) begin
       if (record.busy > record.active || record.busy == 0)
         gw_tb_log::error($sformatf("record %04h busy %0d against active %0d", record.tag,
@@ -352,7 +370,6 @@ class gw_tb_env;
     gw_tb_log::info($sformatf("record tag %04h cause %0d saturated %0d active %0d busy %0d",
                               record.tag, record.cause, record.saturated, record.active,
                               record.busy));
-    next_slot++;
   endfunction
 
   // pop records, all of those owed or at least one
@@ -381,14 +398,14 @@ class gw_tb_env;
       end
       armed = 0;
       if (record.cause inside {[CauseWeightCode : CauseAbort]}) check_error_state(record);
-      write(RegRecPop, rng.next(), 4'(rng.next()));
+      write(rec_pop, rng.next(), 4'(rng.next()));
       match_record(record);
       popped++;
     end
   endtask
 
   // wait for every owed record, then clear the error state
-  task wait_idle();
+  virtual task wait_idle();
     bit [31:0] value;
     int polls;
     collect(1);
@@ -413,7 +430,7 @@ class gw_tb_env;
   endtask
 
   // reset in traffic, losing every layer pushed since the last wait for idle
-  task reset_at(int delay);
+  virtual task reset_at(int delay);
     while (cycle < last_push_cycle + delay) @(posedge apb_vif.clk);
     if (pending_slots() > 0 || !monitor.quiet()) coverage.sample_event(3);
     gw_tb_log::info($sformatf("reset with %0d layers pending, %0d reads and %0d writes outstanding",
@@ -450,7 +467,7 @@ class gw_tb_env;
     plan.outputs_if_ok = pending;
   endfunction
 
-  task abort_at(int delay);
+  virtual task abort_at(int delay);
     while (cycle < last_push_cycle + delay) @(posedge apb_vif.clk);
     sample_abort();
     write(RegCtrl, 32'h1, 4'(rng.next()));
@@ -614,7 +631,7 @@ class gw_tb_env;
   endtask
 
   // constrained-random layers written out for the reference model, without running the block
-  function void draw(string path, int seed);
+  virtual function void draw(string path, int seed);
     gw_tb_rand_seq traffic = new(seed);
     int layers;
     if (!$value$plusargs("layers=%d", layers)) layers = 24;
@@ -625,7 +642,7 @@ class gw_tb_env;
   endfunction
 
   // directed tests without the reference model
-  task run_directed();
+  virtual task run_directed();
     gw_tb_directed directed = new(this);
     case (test_name)
       "regs": directed.registers();

@@ -1,0 +1,169 @@
+// per-descriptor channel activity at the AXI ports, found by the address of every beat
+class gw_nlu_tb_perf;
+  localparam real BeatGoal = 1.25;
+  localparam longint IdleGoal = 64;
+
+  virtual gw_tb_axi_if vif;
+  gw_nlu_tb_desc descs[$];
+  longint first_ar[$];
+  longint last_b[$];
+  longint first_r[$];
+  longint last_r[$];
+  longint first_w[$];
+  longint last_w[$];
+  longint r_beats[$];
+  longint w_beats[$];
+
+  // bursts in flight, each with its descriptor
+  bit [31:0] read_address[$];
+  int read_beats[$];
+  int read_desc[$];
+  int read_done;
+  bit [31:0] write_address[$];
+  int write_beats[$];
+  int write_desc[$];
+  int write_done;
+  int response_desc[$];
+
+  function new(virtual gw_tb_axi_if axi);
+    vif = axi;
+  endfunction
+
+  function void add(gw_nlu_tb_desc desc);
+    descs.push_back(desc);
+    first_ar.push_back(-1);
+    last_b.push_back(-1);
+    first_r.push_back(-1);
+    last_r.push_back(-1);
+    first_w.push_back(-1);
+    last_w.push_back(-1);
+    r_beats.push_back(0);
+    w_beats.push_back(0);
+  endfunction
+
+  // the input and output ranges are widened to the 16-byte words that hold them
+  function int owner(bit [31:0] address, bit is_write);
+    foreach (descs[i]) begin
+      longint low = longint'(is_write ? descs[i].out_base : descs[i].in_base) & ~64'hf;
+      longint high = is_write ? descs[i].out_last() : descs[i].in_last();
+      if (longint'(address) >= low && longint'(address) <= high) return i;
+    end
+    return -1;
+  endfunction
+
+  function void step(longint cycle);
+    int index;
+    if (!vif.rst_n || descs.size() == 0) return;
+    if (vif.arvalid && vif.arready) begin
+      index = owner(vif.araddr, 0);
+      read_address.push_back(vif.araddr);
+      read_beats.push_back(int'(vif.arlen) + 1);
+      read_desc.push_back(index);
+      if (index >= 0 && first_ar[index] < 0) first_ar[index] = cycle;
+    end
+    if (vif.rvalid && vif.rready && read_desc.size() > 0) begin
+      index = read_desc[0];
+      if (index >= 0) begin
+        if (first_r[index] < 0) first_r[index] = cycle;
+        last_r[index] = cycle;
+        r_beats[index]++;
+      end
+      read_done++;
+      if (read_done == read_beats[0]) begin
+        void'(read_address.pop_front());
+        void'(read_beats.pop_front());
+        void'(read_desc.pop_front());
+        read_done = 0;
+      end
+    end
+    if (vif.awvalid && vif.awready) begin
+      index = owner(vif.awaddr, 1);
+      write_address.push_back(vif.awaddr);
+      write_beats.push_back(int'(vif.awlen) + 1);
+      write_desc.push_back(index);
+      response_desc.push_back(index);
+    end
+    if (vif.wvalid && vif.wready && write_desc.size() > 0) begin
+      index = write_desc[0];
+      if (index >= 0) begin
+        if (first_w[index] < 0) first_w[index] = cycle;
+        last_w[index] = cycle;
+        w_beats[index]++;
+      end
+      write_done++;
+      if (write_done == write_beats[0]) begin
+        void'(write_address.pop_front());
+        void'(write_beats.pop_front());
+        void'(write_desc.pop_front());
+        write_done = 0;
+      end
+    end
+    if (vif.bvalid && vif.bready && response_desc.size() > 0) begin
+      index = response_desc.pop_front();
+      if (index >= 0) last_b[index] = cycle;
+    end
+  endfunction
+
+  // the write channel is the busier one for sigmoid and tanh at 16-bit output
+  function bit write_bound(int index);
+    return descs[index].out16 && !descs[index].softmax();
+  endfunction
+
+  function void first_last(int index, bit on_write, output longint first, output longint last);
+    first = on_write ? first_w[index] : first_r[index];
+    last = on_write ? last_w[index] : last_r[index];
+  endfunction
+
+  // cycles per beat of the busier channel, from the first AR to the last B
+  function void report_rate(int index);
+    longint cycles = last_b[index] - first_ar[index] + 1;
+    longint beats = write_bound(index) ? w_beats[index] : r_beats[index];
+    real rate;
+    if (first_ar[index] < 0 || last_b[index] < 0 || beats == 0) begin
+      gw_tb_log::error($sformatf("descriptor %0d has no complete traffic to measure", index));
+      return;
+    end
+    rate = real'(cycles) / real'(beats);
+    $display("PERF cycles_per_beat_%0d %.3f", index, rate);
+    $display("PERF %s_beats_%0d %0d", write_bound(index) ? "w" : "r", index, beats);
+    if (rate > BeatGoal)
+      gw_tb_log::error($sformatf("descriptor %0d takes %.3f cycles per %s beat, above %.2f",
+                                 index, rate, write_bound(index) ? "W" : "R", BeatGoal));
+  endfunction
+
+  // idle cycles of the busier channel between two independent descriptors
+  function void report_idle(int first, int second);
+    longint first_start;
+    longint first_end;
+    longint second_start;
+    longint second_end;
+    longint idle;
+    bit on_write = write_bound(first);
+    first_last(first, on_write, first_start, first_end);
+    first_last(second, on_write, second_start, second_end);
+    if (first_end < 0 || second_start < 0) begin
+      gw_tb_log::error($sformatf("descriptors %0d and %0d have no beats to compare", first,
+                                 second));
+      return;
+    end
+    idle = second_start - first_end - 1;
+    if (idle < 0) idle = 0;
+    $display("PERF idle_%0d_%0d %0d", first, second, idle);
+    if (idle > IdleGoal)
+      gw_tb_log::error($sformatf("%s channel idles %0d cycles from descriptor %0d to %0d, above %0d",
+                                 on_write ? "write" : "read", idle, first, second, IdleGoal));
+  endfunction
+
+  // a reader of an earlier output reads nothing before that output's last write response
+  function void report_dependent(int first, int second, int latency_floor);
+    longint gap = first_r[second] - last_r[first] - 1;
+    $display("PERF gap_%0d_%0d %0d", first, second, gap);
+    $display("PERF ar_after_b_%0d_%0d %0d", first, second, first_ar[second] - last_b[first]);
+    if (first_ar[second] <= last_b[first])
+      gw_tb_log::error($sformatf("descriptor %0d reads at %0d before the last B of %0d at %0d",
+                                 second, first_ar[second], first, last_b[first]));
+    if (gap < latency_floor)
+      gw_tb_log::error($sformatf("read gap of %0d cycles from %0d to %0d, below %0d", gap, first,
+                                 second, latency_floor));
+  endfunction
+endclass

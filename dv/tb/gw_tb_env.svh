@@ -503,7 +503,7 @@ class gw_tb_env;
     else if (monitor.quiet()) coverage.sample_event(0);
   endfunction
 
-  task execute(gw_tb_plan test_plan);
+  virtual task execute(gw_tb_plan test_plan);
     for (int i = 0; i < test_plan.actions.size(); i++) begin
       gw_tb_action_t action = test_plan.actions[i];
       bit expected = i + 1 < test_plan.actions.size() &&
@@ -556,7 +556,7 @@ class gw_tb_env;
                               monitor.reads_outstanding_peak, monitor.writes_outstanding_peak));
   endtask
 
-  function void check_targets();
+  virtual function void check_targets();
     foreach (board.util_checks[i]) begin
       gw_tb_perf_t check = board.util_checks[i];
       real utilization;
@@ -616,7 +616,7 @@ class gw_tb_env;
       run_directed();
     end else begin
       if (!$value$plusargs("stim=%s", path)) path = "stim.txt";
-      reader = new();
+      reader = new_reader();
       if (!reader.read(path, plan, memory, board)) finish();
       configure_from_plusargs();
       memory_rng.reseed(plan.seed);
@@ -629,6 +629,11 @@ class gw_tb_env;
     end
     finish();
   endtask
+
+  virtual function gw_tb_stim_reader new_reader();
+    gw_tb_stim_reader reader = new();
+    return reader;
+  endfunction
 
   // constrained-random layers written out for the reference model, without running the block
   virtual function void draw(string path, int seed);

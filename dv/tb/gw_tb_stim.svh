@@ -4,7 +4,8 @@ typedef enum int {
   ACT_ABORT_AT,
   ACT_ABORT_IN_BURST,
   ACT_RESET_AT,
-  ACT_WAIT_IDLE
+  ACT_WAIT_IDLE,
+  ACT_OTHER
 } gw_tb_action_e;
 
 typedef struct {
@@ -131,6 +132,12 @@ class gw_tb_stim_reader;
     if (high >= 0) fail("odd number of hex digits");
   endfunction
 
+  // directives of another block's stimulus file, taken ahead of the engine's
+  virtual function bit directive(ref string tokens[$], input gw_tb_plan plan, gw_tb_mem memory,
+                                 gw_tb_scoreboard board);
+    return 0;
+  endfunction
+
   function bit read(string file_path, gw_tb_plan plan, gw_tb_mem memory,
                     gw_tb_scoreboard board);
     int fd;
@@ -147,6 +154,7 @@ class gw_tb_stim_reader;
       line_number++;
       split(line, tokens);
       if (tokens.size() == 0 || tokens[0][0] == "#") continue;
+      if (directive(tokens, plan, memory, board)) continue;
       case (tokens[0])
         "seed": begin
           if (tokens.size() != 2) fail("seed takes one number");

@@ -9,7 +9,18 @@ class gw_nlu_tb_env extends gw_tb_env;
   // records of the current abort group so far, and whether the segment's error state was read
   int group_cause;
   int group_aborted;
+  bit group_record;
+  bit [15:0] group_first_tag;
+  int group_first_cause;
   bit error_checked;
+
+  // stimulus lines of this block, and those waiting for the next wait for idle
+  gw_nlu_tb_expect expect_lines;
+  bit hold;
+  int errors_due = -1;
+  bit errors_abort_due;
+  bit [31:0] err_before;
+  bit [31:0] irq_before;
 
   static function gw_tb_sampler new_coverage();
     gw_nlu_tb_coverage sampler = new();
@@ -22,6 +33,137 @@ class gw_nlu_tb_env extends gw_tb_env;
     id_value = IdValueNlu;
     rec_pop = RegRecPopNlu;
     perf = new(axi_bus);
+    expect_lines = new();
+  endfunction
+
+  virtual function gw_tb_stim_reader new_reader();
+    gw_nlu_tb_stim_reader reader = new(expect_lines);
+    return reader;
+  endfunction
+
+  virtual task execute(gw_tb_plan test_plan);
+    foreach (test_plan.actions[i]) begin
+      gw_nlu_tb_desc desc = new();
+      if (test_plan.actions[i].kind != ACT_DESC) continue;
+      desc.unpack(test_plan.actions[i].words);
+      perf.add(desc);
+    end
+    for (int i = 0; i < test_plan.actions.size(); i++) begin
+      gw_tb_action_t action = test_plan.actions[i];
+      bit expected = i + 1 < test_plan.actions.size() &&
+          test_plan.actions[i+1].kind == ACT_EXPECT_REFUSED;
+      case (action.kind)
+        ACT_DESC: begin
+          if (expected) begin
+            read(RegErrStatus, err_before);
+            read(RegIrqStatus, irq_before);
+          end
+          push_desc(action.index, action.words, expected);
+        end
+        ACT_EXPECT_REFUSED: check_refusal(action.value, action.index != 0);
+        ACT_ABORT_AT: abort_at(action.value);
+        ACT_ABORT_IN_BURST: abort_in_burst(action.value);
+        ACT_RESET_AT: reset_at(action.value);
+        ACT_WAIT_IDLE: wait_idle();
+        ACT_OTHER: begin
+          case (action.value)
+            OTHER_HOLD_RECORDS: hold = 1;
+            OTHER_ERRORS: errors_due = action.index;
+            default: errors_abort_due = 1;
+          endcase
+        end
+        default: ;
+      endcase
+    end
+    if (errors_due >= 0 || errors_abort_due) check_errors_line();
+  endtask
+
+  // A malformed push sets MALFORMED and ERROR, and checks 1 and 2 leave both as they were.
+  // MALFORMED alone is cleared after it, so that an error logged meanwhile stays.
+  task check_refusal(int code, bit keep);
+    bit [31:0] status;
+    bit [31:0] irq;
+    if (!last_push_refused) begin
+      gw_tb_log::error($sformatf("push accepted, expected refusal with check %0d", code));
+      return;
+    end
+    if (last_push_code != code)
+      gw_tb_log::error($sformatf("push refused with check %0d, expected %0d", last_push_code, code));
+    read(RegErrStatus, status);
+    read(RegIrqStatus, irq);
+    if (code >= 3 && (!status[0] || !irq[1]))
+      gw_tb_log::error($sformatf("ERR_STATUS %08h IRQ_STATUS %08h after malformed check %0d",
+                                 status, irq, code));
+    if (code < 3 && (status != err_before || irq[1] != irq_before[1]))
+      gw_tb_log::error($sformatf("ERR_STATUS %08h IRQ_STATUS %08h after check %0d, %08h %08h before",
+                                 status, irq, code, err_before, irq_before));
+    if (!keep) write(RegErrStatus, 32'h1, 4'(rng.next()));
+  endtask
+
+  // the error registers named by an errors or errors_abort line, read once the block is idle
+  task check_errors_line();
+    bit [31:0] value;
+    bit [31:0] status;
+    bit [31:0] desc;
+    bit [31:0] address;
+    int polls;
+    gw_nlu_tb_errors_t errors;
+    collect(1);
+    do begin
+      read(RegStatus, value);
+      polls++;
+    end while ((value[0] || value[1]) && polls < 10000);
+    read(RegErrStatus, status);
+    read(RegErrLayer, desc);
+    read(RegErrAddr, address);
+    if (errors_due >= 0) begin
+      bit [31:0] bursts[$];
+      errors = expect_lines.errors[errors_due];
+      for (int i = board.error_mark; i < axi.error_addresses.size(); i++)
+        bursts.push_back(axi.error_addresses[i]);
+      if (status != errors.status || desc != errors.desc)
+        gw_tb_log::error($sformatf("ERR_STATUS %02h ERR_DESC %08h, expected %02h %08h", status,
+                                   desc, errors.status, errors.desc));
+      if (!errors.any_burst && address != errors.address)
+        gw_tb_log::error($sformatf("ERR_ADDR %08h, expected %08h", address, errors.address));
+      if (errors.any_burst && !(address inside {bursts}))
+        gw_tb_log::error($sformatf("ERR_ADDR %08h is no burst that got an error response", address));
+      if (errors.any_burst && bursts.size() == 1 && address != bursts[0])
+        gw_tb_log::error($sformatf("ERR_ADDR %08h, the only error burst is at %08h", address,
+                                   bursts[0]));
+    end
+    if (errors_abort_due) begin
+      bit ended = abort_hit && group_first_cause != CauseOk;
+      bit [31:0] logged = ended && group_first_cause == CauseAbort ?
+          {12'd0, 4'(CauseAbort), group_first_tag} : 32'd0;
+      if (status != (ended ? 32'h20 : 32'h0) || desc != logged || address != 0)
+        gw_tb_log::error($sformatf("ERR_STATUS %02h ERR_DESC %08h ERR_ADDR %08h after an abort, %s",
+                                   status, desc, address, $sformatf(
+                                   "expected %02h %08h 0", ended ? 32'h20 : 32'h0, logged)));
+    end
+    errors_due = -1;
+    errors_abort_due = 0;
+  endtask
+
+  virtual function void check_targets();
+    super.check_targets();
+    foreach (expect_lines.beat_checks[i]) begin
+      gw_nlu_tb_perf_check_t check = expect_lines.beat_checks[i];
+      if (!record_of_desc.exists(check.first))
+        gw_tb_log::error($sformatf("no record for descriptor %0d", check.first));
+      else
+        perf.check_beat_cycles(check.first, check.fraction, check.on_write,
+                               longint'(record_of_desc[check.first].active));
+    end
+    foreach (expect_lines.gap_max_checks[i])
+      perf.check_gap_max(expect_lines.gap_max_checks[i].first,
+                         expect_lines.gap_max_checks[i].second,
+                         expect_lines.gap_max_checks[i].limit,
+                         expect_lines.gap_max_checks[i].on_write);
+    foreach (expect_lines.gap_min_checks[i])
+      perf.check_gap_min(expect_lines.gap_min_checks[i].first,
+                         expect_lines.gap_min_checks[i].second,
+                         expect_lines.gap_min_checks[i].limit);
   endfunction
 
   function void step();
@@ -52,6 +194,11 @@ class gw_nlu_tb_env extends gw_tb_env;
 
   // the specification leaves the count of a failed descriptor open, except for CANCELLED
   virtual function void check_record_fields(gw_tb_rec_regs_t record, gw_tb_record_t expected);
+    if (!group_record && record.cause != CauseOk && expected.saturated >= 0 &&
+        longint'(record.saturated) != expected.saturated)
+      gw_tb_log::error($sformatf("record %04h cause %0d saturated %0d, expected %0d", record.tag,
+                                 record.cause, record.saturated, expected.saturated));
+    group_record = 0;
     if (record.cause == CauseCancelled && record.saturated != 0)
       gw_tb_log::error($sformatf("CANCELLED record %04h with saturation count %0d", record.tag,
                                  record.saturated));
@@ -68,9 +215,15 @@ class gw_nlu_tb_env extends gw_tb_env;
   virtual function int abort_group_cause(int cause);
     int rank_of_group;
     int rank;
+    group_record = 1;
     if (!abort_hit) begin
       group_cause = CauseOk;
       group_aborted = 0;
+      group_first_cause = CauseOk;
+    end
+    if (group_first_cause == CauseOk && cause != CauseOk) begin
+      group_first_cause = cause;
+      group_first_tag = board.records[record_base + next_slot].tag;
     end
     rank_of_group = group_cause == CauseOk ? 0 : group_cause == CauseAbort ? 1 : 2;
     rank = cause == CauseOk ? 0 : cause == CauseAbort ? 1 : cause == CauseCancelled ? 2 : -1;
@@ -84,14 +237,26 @@ class gw_nlu_tb_env extends gw_tb_env;
     return cause;
   endfunction
 
-  // ERR_DESC names the first descriptor that an error or abort ended
+  // ERR_DESC names the earliest descriptor with SLVERR or DECERR, and errors_abort lines check
+  // the registers after an abort
   virtual task check_error_state(gw_tb_rec_regs_t record);
-    if (error_checked) return;
+    if (error_checked || !(record.cause inside {CauseSlverr, CauseDecerr})) return;
     error_checked = 1;
     super.check_error_state(record);
   endtask
 
   virtual task wait_idle();
+    bit [31:0] value;
+    int polls;
+    if (hold) begin
+      do begin
+        read(RegStatus, value);
+        polls++;
+      end while (value[7:4] != 0 && polls < 20000);
+      if (value[7:4] != 0) gw_tb_log::error($sformatf("STATUS %08h keeps descriptors pending", value));
+      hold = 0;
+    end
+    if (errors_due >= 0 || errors_abort_due) check_errors_line();
     super.wait_idle();
     error_checked = 0;
   endtask
@@ -99,6 +264,9 @@ class gw_nlu_tb_env extends gw_tb_env;
   virtual task reset_at(int delay);
     super.reset_at(delay);
     error_checked = 0;
+    hold = 0;
+    errors_due = -1;
+    errors_abort_due = 0;
   endtask
 
   // an abort with nothing pending does nothing, so later descriptors may start bursts

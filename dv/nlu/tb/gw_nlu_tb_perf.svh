@@ -14,6 +14,15 @@ class gw_nlu_tb_perf;
   longint r_beats[$];
   longint w_beats[$];
 
+  // cycles without a beat on each data channel so far, and their count at each descriptor's
+  // first and last beat
+  longint r_idle;
+  longint w_idle;
+  longint r_idle_first[$];
+  longint r_idle_last[$];
+  longint w_idle_first[$];
+  longint w_idle_last[$];
+
   // bursts in flight, each with its descriptor
   bit [31:0] read_address[$];
   int read_beats[$];
@@ -39,6 +48,10 @@ class gw_nlu_tb_perf;
     last_w.push_back(-1);
     r_beats.push_back(0);
     w_beats.push_back(0);
+    r_idle_first.push_back(0);
+    r_idle_last.push_back(0);
+    w_idle_first.push_back(0);
+    w_idle_last.push_back(0);
   endfunction
 
   // the input and output ranges are widened to the 16-byte words that hold them
@@ -54,6 +67,8 @@ class gw_nlu_tb_perf;
   function void step(longint cycle);
     int index;
     if (!vif.rst_n || descs.size() == 0) return;
+    if (!(vif.rvalid && vif.rready)) r_idle++;
+    if (!(vif.wvalid && vif.wready)) w_idle++;
     if (vif.arvalid && vif.arready) begin
       index = owner(vif.araddr, 0);
       read_address.push_back(vif.araddr);
@@ -64,8 +79,12 @@ class gw_nlu_tb_perf;
     if (vif.rvalid && vif.rready && read_desc.size() > 0) begin
       index = read_desc[0];
       if (index >= 0) begin
-        if (first_r[index] < 0) first_r[index] = cycle;
+        if (first_r[index] < 0) begin
+          first_r[index] = cycle;
+          r_idle_first[index] = r_idle;
+        end
         last_r[index] = cycle;
+        r_idle_last[index] = r_idle;
         r_beats[index]++;
       end
       read_done++;
@@ -86,8 +105,12 @@ class gw_nlu_tb_perf;
     if (vif.wvalid && vif.wready && write_desc.size() > 0) begin
       index = write_desc[0];
       if (index >= 0) begin
-        if (first_w[index] < 0) first_w[index] = cycle;
+        if (first_w[index] < 0) begin
+          first_w[index] = cycle;
+          w_idle_first[index] = w_idle;
+        end
         last_w[index] = cycle;
+        w_idle_last[index] = w_idle;
         w_beats[index]++;
       end
       write_done++;
@@ -109,11 +132,6 @@ class gw_nlu_tb_perf;
     return descs[index].out16 && !descs[index].softmax();
   endfunction
 
-  function void first_last(int index, bit on_write, output longint first, output longint last);
-    first = on_write ? first_w[index] : first_r[index];
-    last = on_write ? last_w[index] : last_r[index];
-  endfunction
-
   // cycles per beat of the busier channel, from the first AR to the last B
   function void report_rate(int index);
     longint cycles = last_b[index] - first_ar[index] + 1;
@@ -133,25 +151,44 @@ class gw_nlu_tb_perf;
 
   // idle cycles of the busier channel between two independent descriptors
   function void report_idle(int first, int second);
-    longint first_start;
-    longint first_end;
-    longint second_start;
-    longint second_end;
+    check_gap_max(first, second, IdleGoal, write_bound(first));
+  endfunction
+
+  // checks of a stimulus file, by descriptor number in file order
+  function void check_beat_cycles(int index, real fraction, bit on_write, longint rec_cycles);
+    longint beats = on_write ? w_beats[index] : r_beats[index];
+    $display("PERF rec_cycles_per_beat_%0d %.3f", index, real'(rec_cycles) / real'(beats));
+    if (beats == 0) gw_tb_log::error($sformatf("descriptor %0d moved no beat", index));
+    else if (real'(rec_cycles) > fraction * real'(beats))
+      gw_tb_log::error($sformatf("descriptor %0d: REC_CYCLES %0d over %0d %s beats, above %.3f",
+                                 index, rec_cycles, beats, on_write ? "W" : "R", fraction));
+  endfunction
+
+  function void check_gap_max(int first, int second, longint limit, bit on_write);
     longint idle;
-    bit on_write = write_bound(first);
-    first_last(first, on_write, first_start, first_end);
-    first_last(second, on_write, second_start, second_end);
-    if (first_end < 0 || second_start < 0) begin
-      gw_tb_log::error($sformatf("descriptors %0d and %0d have no beats to compare", first,
-                                 second));
+    if ((on_write ? last_w[first] : last_r[first]) < 0 ||
+        (on_write ? first_w[second] : first_r[second]) < 0) begin
+      gw_tb_log::error($sformatf("descriptors %0d and %0d have no beats to compare", first, second));
       return;
     end
-    idle = second_start - first_end - 1;
+    idle = on_write ? w_idle_first[second] - w_idle_last[first] :
+        r_idle_first[second] - r_idle_last[first];
     if (idle < 0) idle = 0;
-    $display("PERF idle_%0d_%0d %0d", first, second, idle);
-    if (idle > IdleGoal)
+    $display("PERF gap_%0d_%0d %0d", first, second, idle);
+    if (idle > limit)
       gw_tb_log::error($sformatf("%s channel idles %0d cycles from descriptor %0d to %0d, above %0d",
-                                 on_write ? "write" : "read", idle, first, second, IdleGoal));
+                                 on_write ? "write" : "read", idle, first, second, limit));
+  endfunction
+
+  function void check_gap_min(int first, int second, longint limit);
+    longint gap = first_ar[second] - last_b[first];
+    $display("PERF b_to_ar_%0d_%0d %0d", first, second, gap);
+    if (last_b[first] < 0 || first_ar[second] < 0)
+      gw_tb_log::error($sformatf("descriptors %0d and %0d have no B and AR to compare", first,
+                                 second));
+    else if (gap < limit)
+      gw_tb_log::error($sformatf("descriptor %0d reads %0d cycles after the last B of %0d, below %0d",
+                                 second, gap, first, limit));
   endfunction
 
   // a reader of an earlier output reads nothing before that output's last write response

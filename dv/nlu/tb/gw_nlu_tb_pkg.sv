@@ -5,6 +5,7 @@ package gw_nlu_tb_pkg;
 
   `include "gw_nlu_tb_desc.svh"
   `include "gw_nlu_tb_coverage.svh"
+  `include "gw_nlu_tb_stim.svh"
   `include "gw_nlu_tb_perf.svh"
   `include "gw_nlu_tb_rand_desc.svh"
   `include "gw_nlu_tb_rand_seq.svh"

@@ -9,6 +9,237 @@ where the register map, the record or the descriptor differs. A scoreboard
 compares every written byte and every completion record with the expectations
 of a stimulus file, and a cycle watchdog ends every run.
 
+Structure
+---------
+
+The testbench top ``tb_nlu_top`` instantiates gw_nlu_top with the engine's
+APB and AXI interfaces and clocks one environment object. The classes live in
+``gw_nlu_tb_pkg``, which imports the engine's ``gw_tb_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Class
+     - Function
+   * - ``gw_nlu_tb_env``
+     - Extends ``gw_tb_env`` with the register map and record of the block,
+       the abort rules of the specification, the directives of its stimulus
+       file and the perf monitor.
+   * - ``gw_nlu_tb_stim_reader``
+     - Extends the engine's stimulus reader with the directives below that the
+       engine lacks or reads differently.
+   * - ``gw_nlu_tb_desc``
+     - Descriptor fields, the staging words, the tensor ranges and the
+       specification's ratio stage.
+   * - ``gw_nlu_tb_perf``
+     - Counts the beats of every descriptor at the AXI ports by their
+       addresses, with the first AR, the last B and the idle cycles of each
+       data channel.
+   * - ``gw_nlu_tb_coverage``
+     - Covergroups, sampled by the environment and the AXI monitor.
+   * - ``gw_nlu_tb_rand_desc``, ``gw_nlu_tb_rand_seq``
+     - Random descriptors and runs.
+   * - ``gw_nlu_tb_directed``
+     - Directed tests.
+
+The engine's APB driver, AXI memory model, AXI monitor and scoreboard are used
+unchanged. The environment, the AXI monitor and the stimulus reader of the
+engine have hooks for this block: the coverage is a ``gw_tb_sampler``, and
+the record read, the record checks, the abort group, the error state, the
+reader and the sequence are virtual methods.
+
+Stimulus files
+--------------
+
+Every case of the nonlinear unit is turned by ``dv/nlu/model/gen.py CASE.json
+OUTDIR`` into ``OUTDIR/stim.txt``, which the testbench reads at start. The
+format is that of the convolution engine's stimulus file (see the engine's
+testbench document, section "Stimulus file"): plain text, one directive per
+line, ``#`` lines are comments, numbers are hexadecimal without a prefix
+except where marked decimal, and byte strings are runs of hex digits in
+ascending address order, at most 256 bytes a line. The directives below keep
+their engine meaning unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Directive
+     - Meaning
+   * - ``seed D``
+     - Seed of the memory model's random choices (decimal).
+   * - ``rd_latency MIN MAX``, ``wr_latency MIN MAX``
+     - Read latency and write-response latency per burst, drawn uniformly
+       (decimal cycles).
+   * - ``stall P``
+     - Percent probability per cycle of stalling each AR, AW, R and W
+       handshake (decimal).
+   * - ``timeout N``
+     - Watchdog limit in cycles (decimal). Unless a case gives it, it is
+       computed as for random runs (see "Random runs").
+   * - ``error LO HI KIND RESP``
+     - Bursts that touch a byte of the closed range LO to HI get RESP
+       (``slverr`` or ``decerr``). KIND is ``read``, ``write`` or ``both``.
+       A read burst touches every byte of the 16-byte words it covers.
+   * - ``mem ADDR BYTES``
+     - Initial memory content.
+   * - ``desc W0 ... W11``
+     - The twelve staging registers ``D_IN_BASE``, ``D_OUT_BASE``,
+       ``D_IN_ROW_PITCH``, ``D_IN_CH_PITCH``, ``D_OUT_ROW_PITCH``,
+       ``D_OUT_CH_PITCH``, ``D_SHAPE``, ``D_CHANNELS``, ``D_FUNC``,
+       ``D_SCALE``, ``D_OUT_ZERO`` and ``D_TAG``, in this order, written and
+       then pushed with a write to ``PUSH``. Descriptors are numbered from 0
+       in file order, refused ones included. A push refused with check 2 that
+       no ``push_expect`` names is pushed again after the testbench has
+       waited for one record and popped it.
+   * - ``push_expect refused CODE [keep]``
+     - The preceding push must answer with ``pslverr`` and ``ERR_CHECK`` must
+       read CODE (decimal). For codes 3 to 9 ``ERR_STATUS.MALFORMED`` and
+       ``IRQ_STATUS.ERROR`` must be set. For codes 1 and 2 ``ERR_STATUS`` and
+       ``IRQ_STATUS.ERROR`` must keep the values they had before the push.
+       The testbench then writes 1 to ``ERR_STATUS.MALFORMED`` alone, so that
+       an error logged meanwhile by a running descriptor stays. With
+       ``keep`` it writes nothing, and the next push finds ``ERR_STATUS`` set.
+   * - ``hold_records``
+     - Pop no record until the next ``wait_idle``, which waits until
+       ``STATUS.PENDING`` is zero and then pops and matches the held records.
+       Under ``hold_records`` a push finds every slot taken only where a
+       ``push_expect refused 2`` follows it.
+   * - ``out ADDR BYTES``
+     - Expected final memory content. Each of these bytes must be written
+       exactly once.
+   * - ``may_write LO HI``
+     - Bytes in the closed range may be written any number of times with any
+       value.
+   * - ``out_ok TAG ADDR BYTES``
+     - Content of the output of descriptor TAG when the block is idle at the
+       next ``wait_idle`` (or at the end), checked only when its record is
+       OK. A ``may_write`` range covers the bytes. Bytes that a later
+       descriptor of the same group also writes belong to that descriptor's
+       ``out_ok`` lines alone.
+   * - ``record TAG CAUSE SAT``
+     - The next expected record: tag, cause (decimal) and saturation count
+       (decimal). SAT is exact, and ``-`` leaves it unchecked. The generator
+       gives an exact count for OK records, zero for CANCELLED records and
+       ``-`` for SLVERR and DECERR records, whose counts the specification
+       leaves open. An OK record also gets ``-`` when its descriptor reads
+       bytes that an earlier failed, aborted or lost descriptor left open,
+       and its output is then a ``may_write`` range.
+   * - ``record_abort TAG SAT``
+     - The next record belongs to a descriptor that an abort can reach. It
+       is OK with count SAT (decimal), ABORTED with any count, or CANCELLED
+       with count zero. Within the run of ``record_abort`` lines before a
+       ``wait_idle`` the causes never go back in the order OK, ABORTED,
+       CANCELLED.
+   * - ``errors STATUS DESC ADDR``
+     - ``ERR_STATUS``, ``ERR_DESC`` and ``ERR_ADDR`` when the block is idle
+       at the next ``wait_idle`` or at the end, before the testbench clears
+       them. ADDR is a number, or ``burst`` for the address of a burst that
+       got an error response since the last ``wait_idle`` (exactly that
+       address when only one burst did). The line stands in the sequence
+       before its ``wait_idle``.
+   * - ``errors_abort``
+     - The same registers after an abort whose reach depends on timing,
+       placed after the abort. When every record of the ``record_abort`` run
+       is OK, ``ERR_STATUS`` must be zero. Otherwise ``ERR_STATUS`` must be
+       0x20, ``ERR_DESC`` must hold the tag of the first record that is not
+       OK, with cause 5 when that record is ABORTED, and ``ERR_ADDR`` must be
+       zero.
+   * - ``error_bursts N``
+     - The next SLVERR or DECERR record must find exactly N bursts with an
+       error response since the last ``wait_idle`` (decimal).
+   * - ``abort_at N``
+     - Write ``CTRL.ABORT`` N cycles after the last push (decimal).
+   * - ``abort_in_burst N``
+     - Wait N cycles after the last push, then write ``CTRL.ABORT`` in the
+       first cycle in which a write burst has sent some but not all of its
+       beats, or after 200,000 cycles without one.
+   * - ``reset_at N``
+     - Hold ``rst_n`` low for 2 to 12 cycles from N cycles after the last
+       push. Every descriptor pushed since the last ``wait_idle`` is lost
+       and has no record line.
+   * - ``wait_idle``
+     - Wait until every accepted descriptor has its record and the block is
+       idle, check the ``errors`` line if any, then clear ``ERR_STATUS`` and
+       ``IRQ_STATUS``.
+   * - ``beat_cycles_max I F CH``
+     - ``REC_CYCLES`` of descriptor I must be at most F (decimal fraction)
+       times the beats that descriptor I moves on channel CH, ``R`` or
+       ``W``. The monitor counts the R beats of bursts in the 16-byte words
+       of the descriptor's input range and the W beats of bursts in the
+       words of its output range.
+   * - ``gap_max I J N CH``
+     - On the busier data channel of descriptor J, the cycles without a
+       beat between the last beat of descriptor I and the first beat of
+       descriptor J must be at most N (decimal). The channel is given as for
+       ``beat_cycles_max`` by a fourth token, ``R`` or ``W``.
+   * - ``gap_min I J N``
+     - The cycles between the last B response of descriptor I and the first
+       AR of descriptor J must be at least N (decimal). J reads I's output.
+
+The directives ``hold_records``, ``errors``, ``errors_abort``,
+``beat_cycles_max`` and ``gap_min`` and the ``keep`` form of ``push_expect``
+are new against the engine's reader, ``gap_max`` takes a fourth token, and
+``util_min`` is not used. The count of a ``record`` line is exact where the
+engine's is an upper bound, and the generator writes ``-`` for every failed
+descriptor.
+
+A case that runs descriptors on the same memory follows the specification's
+ordering. Every ``out`` byte is the value after the last descriptor that
+writes it, and a byte written by two descriptors of the file is also inside a
+``may_write`` range. Output bytes that two elements of one descriptor share
+(16-bit output under pitches that overlap) are given by ``may_write`` alone.
+The output rows of a descriptor that does not complete OK are ``may_write``
+ranges.
+
+A push refused with check 1 while the expected record at its place has cause
+CANCELLED stands for that record, as in the engine's testbench. An abort
+while nothing is pending does nothing in this block, so unlike the engine an
+idle abort is not followed by a refusal with check 1. The ``keep`` form of
+``push_expect`` gives check 1 instead. No descriptor is pushed between an
+abort that finds descriptors pending and the next ``wait_idle``, because
+whether the drain refuses that push depends on timing.
+
+The generator takes the read bursts of a descriptor to cover the 16-byte
+words of its input rows and its write bursts those of its output rows, so
+error ranges must lie on element bytes, with unrelated tensors at least a
+word away. The earliest accepted descriptor whose bursts meet a range fails,
+every later one in the same ``wait_idle`` group is cancelled, and the earlier
+ones complete OK.
+
+Every ``out`` byte must be written exactly once, and every write outside the
+``out`` and ``may_write`` bytes fails the test. A read may touch any byte of
+a 16-byte word that holds an input byte of an accepted descriptor.
+
+The generator checks its own expectations before it writes the file. Every
+unsaturated output must lie within 1/2 + ε of the exact value f·2^Q + ZY,
+with ε of the specification's error bound for the function, Q and vector
+length, and a saturated output must be the clamp value with the exact value
+at least 1/2 − ε beyond the clamp. A case that breaks the bound fails
+generation, and the generator prints the largest distance found per
+descriptor.
+
+Checks
+------
+
+The checks are those of the engine's testbench (see its testbench document,
+section "Checks") with these differences. A record is read from ``REC_INFO``,
+``REC_SATURATED`` and ``REC_CYCLES`` and popped with ``REC_POP``. An OK record
+must have a nonzero ``REC_CYCLES``, a CANCELLED record a saturation count of
+zero, and a record with a count in its ``record`` line must match it exactly
+whatever its cause. The records of an abort must read as OK, ABORTED and
+CANCELLED records in that order, any number of each. The engine's check of
+``ERR_STATUS``, ``ERR_DESC`` and ``ERR_ADDR`` at a failing record is made for
+the first SLVERR or DECERR record between two waits for idle, and the
+``errors`` and ``errors_abort`` lines check them again when the block is
+idle.
+
+The specification gives no latency from an abort to the last new burst, so
+the testbench uses the engine's eight cycles. An abort written while no
+accepted descriptor is without a popped record is not checked for bursts,
+because it does nothing.
+
 Random runs
 -----------
 
@@ -140,3 +371,183 @@ except where a chain shares a tensor on purpose. Error bytes are always input
 or output element bytes, never gap bytes between rows. Output pitches never
 let two output elements share a byte. Tags count the descriptors of a run, so
 each is unique.
+
+``gw_nlu_tb_rand_desc`` solves small control fields with ``randomize()`` and
+draws the values from them in ``post_randomize`` with the run's own
+generator. The fields cover:
+
+* Every function, 8-bit and 16-bit output, and exactly in-place
+  descriptors (one in ten).
+* Planar, row-interleaved and padded layouts of input and output chosen
+  separately, with pads of 1 to 40 bytes, and input pitches below the row
+  length down to zero.
+* Shapes in five profiles: small maps (up to 40x16x24), wide rows of 64 to
+  512 elements, deep pixels of 17 to 1,024 channels, tall maps of 16 to 512
+  rows, and single elements. A descriptor moves at most 6,000 elements, 600
+  in a queue-full segment and 1,200 in a long chain.
+* Scales that are tiny (M 1 to 8, K 24 to 31, so that every softmax term is
+  equal), huge (M 20,000 to 65,535, K 0 to 2, so that every term but the
+  maximum underflows), middling (K 14 to 22) or free.
+* ``ZX`` and ``ZY`` at the limits of their range or at zero, and Q at 0, at
+  15 or anywhere between.
+* Inputs that are random, all at ``ZX``, near ``ZX``, or at −128 and 127.
+* Bases at any byte, at 16 bytes, at a page, just below a page, and one
+  tensor in 25 from the top of the address space.
+
+A chain descriptor reads the previous output (a 16-bit output as two bytes an
+element), runs exactly in place on it, reads some of its channels or rows, or
+writes over the previous descriptor's input. A chain that is pushed again
+after an abort only reads outputs, so that its first input stays intact.
+Segment kinds are drawn with ``randomize()`` on ``gw_nlu_tb_rand_segment``,
+whose state follows ``+verilator+seed``, which the runner sets from the seed.
+
+Directed tests
+--------------
+
+The plusarg ``+test=NAME`` runs a directed test instead of a stimulus file.
+Their descriptors need no model: K is 0 and M at least 32, so that every
+nonzero distance underflows, and each output follows from the sign of
+x − ``ZX`` (SIGMOID and TANH) or from the number of maxima of its vector
+(softmax) through the specification's ratio stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Sequence
+   * - ``nlu_regs``
+     - Reset values after an ID read in the first cycle after reset, reads
+       and writes of every unlisted address, strobed writes to every staging
+       register and ``IRQ_ENABLE``, writes to read-only and write-only
+       registers and to ``REC_POP`` with no record, W1C writes without
+       strobes, ``CYCLE`` against the testbench's count, and a second reset
+       ended by a write.
+   * - ``nlu_push_checks``
+     - Every malformed check 3 to 9 on a legal descriptor, check 1 while
+       ``MALFORMED`` is set (also ahead of a malformed descriptor), and check
+       2 with eight slots taken (also ahead of a malformed one), with
+       ``ERR_CHECK``, ``ERR_STATUS``, ``IRQ_STATUS`` and ``STATUS.FULL``.
+   * - ``nlu_reset_mid``
+     - Two descriptors pushed, reset during reads, inside a write burst or
+       at a random time while a third push is held in its wait states with
+       random AXI inputs, an access in the first cycle after reset, reset
+       values, then a descriptor that must complete correctly.
+   * - ``nlu_abort_write``
+     - Two descriptors, an abort inside a write burst, the drain, the
+       records in the order OK, ABORTED and CANCELLED, ``ERR_STATUS``, the
+       outputs of OK records, and a descriptor after the error is cleared.
+   * - ``nlu_irq``
+     - ``irq_done`` and ``irq_error`` against ``IRQ_STATUS`` and
+       ``IRQ_ENABLE``: enabled while set, cleared, rising with a record,
+       raised by a malformed push and by an SLVERR record.
+   * - ``nlu_perf``
+     - A perf case, see below.
+
+Performance
+-----------
+
+``make nlu-perf`` runs the directed perf cases under read and write-response
+latency 50 to 300 and stall probability 0.1, and the case files with perf
+lines. The perf monitor assigns every beat to a descriptor by its address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Case
+     - Measure
+     - Goal
+   * - ``nlu_perf_FUNCTION_LAYOUT``, every function, 8-bit and for SIGMOID
+       and TANH also 16-bit, planar and rows, 56x56x64
+     - Cycles from the first AR to the last B per beat of the busier data
+       channel (``cycles_per_beat_0``)
+     - At most 1.25
+   * - ``nlu_perf_back_to_back_read_LAYOUT``, ``..._write_LAYOUT``, four
+       independent 56x56x16 descriptors
+     - Cycles without a beat on the busier channel between the last beat of
+       one descriptor and the first of the next (``gap_I_J``)
+     - At most 64
+   * - ``nlu_perf_dependent``, a 56x56x16 descriptor that reads the output of
+       the one before
+     - Idle cycles of the read channel between them (``gap_0_1``), and the
+       cycles from the last B of the first to the first AR of the second
+     - The AR after the B, and the gap at least the least read plus
+       write-response latency
+
+A perf case that misses its goal fails and is listed in
+``dv/known_failures.txt`` with its measured figure.
+
+Coverage
+--------
+
+``make nlu-coverage`` builds with ``--coverage-line`` and
+``--coverage-user``, runs the cases of ``nlu-test``, and reports the line
+and branch coverage of ``rtl/nlu/`` against 90% and the hit count of every
+covergroup bin, which must all be hit. Lines left out of the figure are listed
+with their reasons in ``dv/nlu/tb/coverage_waivers.txt`` and printed with the
+report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Covergroup
+     - Bins
+   * - ``desc_cg``
+     - Function by layout (planar, rows, other) by output width, Q at 0, 1 to
+       14 and 15, ``ZY`` at the 8-bit and 16-bit limits, in place, chained
+       (input over one of the last four outputs), width 1, 2 to 15, 16 to
+       511 and 512. Sampled at every accepted push.
+   * - ``push_cg``
+     - Accepted and every refusal code 1 to 9.
+   * - ``record_cg``
+     - Every record cause, and OK records with and without saturation.
+   * - ``error_cg``
+     - SLVERR and DECERR responses on reads and on writes.
+   * - ``abort_cg``
+     - One and two ABORTED records in one abort, so one and two descriptors
+       running when it came.
+
+Running
+-------
+
+``dv/nlu/tb/run_nlu.py`` runs the cases with the functions of the engine's
+``dv/run_tests.py`` and takes its options. It builds into
+``build/nlu_tb`` (``build/nlu_tb_cov`` with ``--coverage``) from
+``rtl/nlu/nlu.f``, ``rtl/nlu/chk/chk.f`` and ``dv/nlu/tb/tb.f`` with
+assertions on and a random initial state. Case names carry the prefix
+``nlu_``, so that they share ``dv/known_failures.txt`` with the engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Target
+     - Cases
+   * - ``make nlu-test``
+     - Every case file of ``dv/nlu/tests/cases`` through
+       ``dv/nlu/model/gen.py``, random seeds ``nlu_rand_s1`` to
+       ``nlu_rand_s32`` of 16 descriptors each, and the directed tests
+       ``dir_nlu_TEST_sN``. A missing case folder fails.
+   * - ``make nlu-perf``
+     - The perf cases (``--perf``).
+   * - ``make nlu-coverage``
+     - ``nlu-test`` in the coverage build (``--coverage``).
+
+``NLU_JOBS`` (2 by default) sets the simulations run at once and the build
+jobs. The engine's plusargs apply, and these are added:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Plusarg
+     - Meaning
+   * - ``+perf=KIND``
+     - ``rate``, ``back_to_back`` or ``dependent``, for ``+test=nlu_perf``.
+   * - ``+perf_func=N``, ``+perf_out16=N``, ``+perf_layout=N``
+     - Function code, 16-bit output, and layout (0 planar, 1 rows) of a perf
+       case.
+   * - ``+layers=N``
+     - Descriptors drawn with ``+draw``, 16 by default.

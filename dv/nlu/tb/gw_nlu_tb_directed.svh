@@ -496,6 +496,7 @@ class gw_nlu_tb_directed;
     env.read(env.RegIrqStatus, value);
     if (value != 32'h3) gw_tb_log::error($sformatf("IRQ_STATUS %08h after an SLVERR record", value));
     env.wait_idle();
+    env.wait_cycles(2);
     if (env.apb_vif.irq_done || env.apb_vif.irq_error)
       gw_tb_log::error("interrupt pin high after IRQ_STATUS was cleared");
     env.conclude();

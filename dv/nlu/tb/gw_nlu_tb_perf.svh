@@ -30,9 +30,11 @@ class gw_nlu_tb_perf;
   int read_done;
   bit [31:0] write_address[$];
   int write_beats[$];
-  int write_desc[$];
+  int write_owner;
   int write_done;
   int response_desc[$];
+  longint written[$];
+  int bursts_open[$];
 
   function new(virtual gw_tb_axi_if axi);
     vif = axi;
@@ -48,20 +50,34 @@ class gw_nlu_tb_perf;
     last_w.push_back(-1);
     r_beats.push_back(0);
     w_beats.push_back(0);
+    written.push_back(0);
+    bursts_open.push_back(0);
     r_idle_first.push_back(0);
     r_idle_last.push_back(0);
     w_idle_first.push_back(0);
     w_idle_last.push_back(0);
   endfunction
 
-  // the input and output ranges are widened to the 16-byte words that hold them
+  // Descriptors that share a range are told apart by their writes: a beat belongs to the first
+  // descriptor whose output bytes are not all written, and a read to the first one whose writes
+  // are not all answered, because a later one reads that range only after those responses.
+  function bit writes_done(int index);
+    return written[index] >= longint'(descs[index].element_bytes()) * descs[index].width *
+        descs[index].height * descs[index].channels && bursts_open[index] == 0;
+  endfunction
+
   function int owner(bit [31:0] address, bit is_write);
+    int first = -1;
     foreach (descs[i]) begin
       longint low = longint'(is_write ? descs[i].out_base : descs[i].in_base) & ~64'hf;
       longint high = is_write ? descs[i].out_last() : descs[i].in_last();
-      if (longint'(address) >= low && longint'(address) <= high) return i;
+      if (longint'(address) < low || longint'(address) > high) continue;
+      if (first < 0) first = i;
+      if (is_write ? written[i] < longint'(descs[i].element_bytes()) * descs[i].width *
+          descs[i].height * descs[i].channels : !writes_done(i))
+        return i;
     end
-    return -1;
+    return first;
   endfunction
 
   function void step(longint cycle);
@@ -96,14 +112,19 @@ class gw_nlu_tb_perf;
       end
     end
     if (vif.awvalid && vif.awready) begin
-      index = owner(vif.awaddr, 1);
       write_address.push_back(vif.awaddr);
       write_beats.push_back(int'(vif.awlen) + 1);
-      write_desc.push_back(index);
-      response_desc.push_back(index);
     end
-    if (vif.wvalid && vif.wready && write_desc.size() > 0) begin
-      index = write_desc[0];
+
+    // a burst takes the owner of its first beat
+    if (vif.wvalid && vif.wready && write_address.size() > 0) begin
+      if (write_done == 0) begin
+        index = owner(write_address[0], 1);
+        write_owner = index;
+        response_desc.push_back(index);
+        if (index >= 0) bursts_open[index]++;
+      end
+      index = write_owner;
       if (index >= 0) begin
         if (first_w[index] < 0) begin
           first_w[index] = cycle;
@@ -112,18 +133,21 @@ class gw_nlu_tb_perf;
         last_w[index] = cycle;
         w_idle_last[index] = w_idle;
         w_beats[index]++;
+        written[index] += $countones(vif.wstrb);
       end
       write_done++;
       if (write_done == write_beats[0]) begin
         void'(write_address.pop_front());
         void'(write_beats.pop_front());
-        void'(write_desc.pop_front());
         write_done = 0;
       end
     end
     if (vif.bvalid && vif.bready && response_desc.size() > 0) begin
       index = response_desc.pop_front();
-      if (index >= 0) last_b[index] = cycle;
+      if (index >= 0) begin
+        last_b[index] = cycle;
+        bursts_open[index]--;
+      end
     end
   endfunction
 
@@ -157,11 +181,17 @@ class gw_nlu_tb_perf;
   // checks of a stimulus file, by descriptor number in file order
   function void check_beat_cycles(int index, real fraction, bit on_write, longint rec_cycles);
     longint beats = on_write ? w_beats[index] : r_beats[index];
+    longint cycles = last_b[index] - first_ar[index] + 1;
+    if (beats == 0 || first_ar[index] < 0 || last_b[index] < 0) begin
+      gw_tb_log::error($sformatf("descriptor %0d has no complete traffic to measure", index));
+      return;
+    end
+    $display("PERF cycles_per_beat_%0d %.3f", index, real'(cycles) / real'(beats));
     $display("PERF rec_cycles_per_beat_%0d %.3f", index, real'(rec_cycles) / real'(beats));
-    if (beats == 0) gw_tb_log::error($sformatf("descriptor %0d moved no beat", index));
-    else if (real'(rec_cycles) > fraction * real'(beats))
-      gw_tb_log::error($sformatf("descriptor %0d: REC_CYCLES %0d over %0d %s beats, above %.3f",
-                                 index, rec_cycles, beats, on_write ? "W" : "R", fraction));
+    if (real'(cycles) > fraction * real'(beats))
+      gw_tb_log::error($sformatf("descriptor %0d: %0d cycles from its first AR to its last B %s",
+                                 index, cycles, $sformatf("over %0d %s beats, above %.3f", beats,
+                                 on_write ? "W" : "R", fraction)));
   endfunction
 
   function void check_gap_max(int first, int second, longint limit, bit on_write);

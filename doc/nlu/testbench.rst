@@ -44,7 +44,7 @@ APB and AXI interfaces and clocks one environment object. The classes live in
      - Directed tests.
 
 The engine's APB driver, AXI memory model, AXI monitor and scoreboard are used
-unchanged. The environment, the AXI monitor and the stimulus reader of the
+as they are. The environment, the AXI monitor and the stimulus reader of the
 engine have hooks for this block: the coverage is a ``gw_tb_sampler``, and
 the record read, the record checks, the abort group, the error state, the
 reader and the sequence are virtual methods.
@@ -236,9 +236,14 @@ the first SLVERR or DECERR record between two waits for idle, and the
 idle.
 
 The specification gives no latency from an abort to the last new burst, so
-the testbench uses the engine's eight cycles. An abort written while no
-accepted descriptor is without a popped record is not checked for bursts,
+the testbench uses the engine's eight cycles. An abort written after every
+accepted descriptor's record has been popped is not checked for new bursts,
 because it does nothing.
+
+``beat_cycles_max`` is measured from the descriptor's first AR to its last B
+at the AXI ports, where the specification states the goal, and the figure
+from ``REC_CYCLES`` is printed beside it. ``REC_CYCLES`` of a descriptor
+pushed behind others includes their run.
 
 Random runs
 -----------
@@ -458,8 +463,8 @@ lines. The perf monitor assigns every beat to a descriptor by its address.
    * - Case
      - Measure
      - Goal
-   * - ``nlu_perf_FUNCTION_LAYOUT``, every function, 8-bit and for SIGMOID
-       and TANH also 16-bit, planar and rows, 56x56x64
+   * - ``nlu_perf_FUNCTIONWIDTH_LAYOUT``, every function at 8-bit and 16-bit
+       output, planar and rows, 56x56x64
      - Cycles from the first AR to the last B per beat of the busier data
        channel (``cycles_per_beat_0``)
      - At most 1.25

@@ -38,10 +38,8 @@ def perf_cases():
     cases = []
     for layout, layout_code in LAYOUTS.items():
         for function, code in FUNCTIONS.items():
-            widths = (8, 16) if code < 2 else (8,)
-            for width in widths:
-                suffix = f"{width}" if code < 2 else ""
-                name = f"nlu_perf_{function}{suffix}_{layout}"
+            for width in (8, 16):
+                name = f"nlu_perf_{function}{width}_{layout}"
                 args = [f"+perf_func={code}", f"+perf_out16={int(width == 16)}",
                         f"+perf_layout={layout_code}"]
                 cases.append((name, ["+perf=rate", *args]))

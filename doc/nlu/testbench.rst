@@ -164,9 +164,9 @@ their engine meaning unless the table says otherwise.
        idle, check the ``errors`` line if any, then clear ``ERR_STATUS`` and
        ``IRQ_STATUS``.
    * - ``beat_cycles_max I F CH``
-     - ``REC_CYCLES`` of descriptor I must be at most F (decimal fraction)
-       times the beats that descriptor I moves on channel CH, ``R`` or
-       ``W``. The monitor counts the R beats of bursts in the 16-byte words
+     - The cycles from the first AR to the last B of descriptor I must be
+       at most F (decimal fraction) times the beats that descriptor I moves
+       on channel CH, ``R`` or ``W``. The monitor counts the R beats of bursts in the 16-byte words
        of the descriptor's input range and the W beats of bursts in the
        words of its output range.
    * - ``gap_max I J N CH``
@@ -240,10 +240,9 @@ the testbench uses the engine's eight cycles. An abort written after every
 accepted descriptor's record has been popped is not checked for new bursts,
 because it does nothing.
 
-``beat_cycles_max`` is measured from the descriptor's first AR to its last B
-at the AXI ports, where the specification states the goal, and the figure
-from ``REC_CYCLES`` is printed beside it. ``REC_CYCLES`` of a descriptor
-pushed behind others includes their run.
+The figure from ``REC_CYCLES`` is printed beside that of ``beat_cycles_max``
+but not checked, because ``REC_CYCLES`` of a descriptor pushed behind others
+includes their run.
 
 Random runs
 -----------

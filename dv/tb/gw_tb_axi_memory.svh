@@ -58,7 +58,7 @@ class gw_tb_axi_memory;
   endfunction
 
   // words that hold a byte of some descriptor's input, weight blob or parameter table
-  function void collect_readable();
+  virtual function void collect_readable();
     foreach (plan.actions[i]) begin
       bit [31:0] words[12];
       int width;

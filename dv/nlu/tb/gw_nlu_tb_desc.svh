@@ -198,6 +198,31 @@ class gw_nlu_tb_desc;
   endfunction
 endclass
 
+// an AXI memory whose read check knows this block's descriptors
+class gw_nlu_tb_memory extends gw_tb_axi_memory;
+  function new(virtual gw_tb_axi_if axi, gw_tb_mem mem, gw_tb_rng random, gw_tb_plan test_plan,
+               gw_tb_scoreboard scoreboard);
+    super.new(axi, mem, random, test_plan, scoreboard);
+  endfunction
+
+  // words that hold an input byte of a pushed descriptor, refused ones included
+  virtual function void collect_readable();
+    foreach (plan.actions[i]) begin
+      gw_nlu_tb_desc desc = new();
+      if (plan.actions[i].kind != ACT_DESC) continue;
+      desc.unpack(plan.actions[i].words);
+      if (desc.width == 0 || desc.width > 512 || desc.height > 512 || desc.channels > 1024) continue;
+      for (int c = 0; c < desc.channels; c++)
+        for (int y = 0; y < desc.height; y++) begin
+          longint start = longint'(desc.in_base) + longint'(c) * desc.in_ch_pitch +
+              longint'(y) * desc.in_row_pitch;
+          mark_words(start, start + desc.width - 1);
+        end
+    end
+    gw_tb_log::info($sformatf("reads checked against %0d readable words", readable.size()));
+  endfunction
+endclass
+
 // expected outputs of a steep descriptor from the input in memory, or from the expected output
 // of an earlier descriptor where it reads one
 function automatic longint gw_nlu_tb_expect_steep(gw_nlu_tb_desc desc, gw_tb_mem memory,

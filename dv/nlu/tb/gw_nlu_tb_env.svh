@@ -34,6 +34,10 @@ class gw_nlu_tb_env extends gw_tb_env;
     rec_pop = RegRecPopNlu;
     perf = new(axi_bus);
     expect_lines = new();
+    begin
+      gw_nlu_tb_memory checked = new(axi_vif, memory, memory_rng, plan, board);
+      axi = checked;
+    end
   endfunction
 
   virtual function gw_tb_stim_reader new_reader();
@@ -41,7 +45,9 @@ class gw_nlu_tb_env extends gw_tb_env;
     return reader;
   endfunction
 
+  // a read may cover only words that hold input bytes
   virtual task execute(gw_tb_plan test_plan);
+    axi.read_words_check = 1;
     foreach (test_plan.actions[i]) begin
       gw_nlu_tb_desc desc = new();
       if (test_plan.actions[i].kind != ACT_DESC) continue;

@@ -169,7 +169,7 @@ class gw_nlu_tb_rand_desc;
     case (zy_kind)
       0: desc.zy = out16 ? -32768 : -128;
       1: desc.zy = out16 ? 32767 : 127;
-      2: desc.zy = rng.coin() ? 0 : (out16 ? rng.range(-128, 127) : -(1 << desc.q) / 2);
+      2: desc.zy = rng.coin() ? 0 : (out16 ? -(1 << desc.q) / 2 : rng.range(-8, 8));
       default: desc.zy = out16 ? rng.range(-32768, 32767) : rng.range(-128, 127);
     endcase
   endfunction

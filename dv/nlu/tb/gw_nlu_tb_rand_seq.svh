@@ -192,8 +192,10 @@ class gw_nlu_tb_rand_seq;
   endfunction
 
   // the next descriptor of a chain, after prev
-  function gw_nlu_tb_desc chain_next(gw_nlu_tb_desc prev, int kind, longint limit);
+  function gw_nlu_tb_desc chain_next(gw_nlu_tb_desc prev, int kind, longint limit,
+                                     bit restartable);
     gw_nlu_tb_desc desc;
+    bit place;
     int width = prev.width;
     int height = prev.height;
     int channels = prev.channels;
@@ -215,15 +217,18 @@ class gw_nlu_tb_rand_seq;
     end
     desc = choose(limit, width, height, channels);
     if (desc == null) return null;
+
+    // an in-place reader of a chain that runs again would read what it wrote
+    place = chooser.in_place && !restartable;
     case (kind)
       0, 3: begin
-        if (chooser.in_place) desc.out16 = 0;
+        if (place) desc.out16 = 0;
         desc.in_base = prev.out_base;
         if (first > 0) desc.in_base += 32'(first) * prev.out_ch_pitch;
         if (first < 0) desc.in_base += 32'(-first) * prev.out_row_pitch;
         desc.in_row_pitch = prev.out_row_pitch;
         desc.in_ch_pitch = prev.out_ch_pitch;
-        if (chooser.in_place) begin
+        if (place) begin
           desc.out_base = desc.in_base;
           desc.out_row_pitch = desc.in_row_pitch;
           desc.out_ch_pitch = desc.in_ch_pitch;
@@ -289,7 +294,7 @@ class gw_nlu_tb_rand_seq;
       if (restartable && kind inside {1, 2}) kind = 0;
       if (length > 3) kind = rng.range(0, 3);
       if (restartable && kind inside {1, 2}) kind = 3;
-      desc = chain_next(desc, kind, limit);
+      desc = chain_next(desc, kind, limit, restartable);
       if (desc == null) return;
       chain_descs.push_back(desc);
     end

@@ -532,12 +532,18 @@ assertions on and a random initial state. Case names carry the prefix
    * - ``make nlu-test``
      - Every case file of ``dv/nlu/tests/cases`` through
        ``dv/nlu/model/gen.py``, random seeds ``nlu_rand_s1`` to
-       ``nlu_rand_s32`` of 16 descriptors each, and the directed tests
+       ``nlu_rand_s32`` of 16 descriptors each, the drawn runs kept in
+       ``dv/nlu/tb/drawn`` (``nlu_drawn_NAME``), and the directed tests
        ``dir_nlu_TEST_sN``. A missing case folder fails.
    * - ``make nlu-perf``
      - The perf cases (``--perf``).
    * - ``make nlu-coverage``
      - ``nlu-test`` in the coverage build (``--coverage``).
+
+A random run that finds a failure is kept as its drawn file in
+``dv/nlu/tb/drawn``, because a later change of the random classes draws
+another run from the same seed. The testbench wrote these files, and the
+model turns them into stimulus files at every run.
 
 ``NLU_JOBS`` (2 by default) sets the simulations run at once and the build
 jobs. The engine's plusargs apply, and these are added:

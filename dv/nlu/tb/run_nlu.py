@@ -2,6 +2,7 @@
 """Build the nonlinear unit's testbench and run its cases with the engine's runner."""
 
 import re
+import subprocess
 import sys
 from pathlib import Path
 
@@ -31,6 +32,8 @@ runner.DIRECTED = {
 FUNCTIONS = {"sigmoid": 0, "tanh": 1, "softmax_c": 2, "softmax_s": 3}
 LAYOUTS = {"planar": 0, "rows": 1}
 WAIVERS = Path(__file__).with_name("coverage_waivers.txt")
+# random runs kept as drawn, because their drawing changed after they found a failure
+DRAWN = Path(__file__).with_name("drawn")
 
 
 def perf_cases():
@@ -60,9 +63,29 @@ def load_cases(*args, **kwargs):
     for case in cases:
         if case.path is not None and not case.name.startswith("nlu_"):
             case.name = "nlu_" + case.name
+    for path in sorted(DRAWN.glob("*.txt")):
+        case = runner.Case(name=f"nlu_drawn_{path.stem}", seed=runner.name_seed(path.stem))
+        case.drawn = path
+        cases.append(case)
     if "--perf" in sys.argv:
         cases += perf_cases()
     return cases
+
+
+def run_case(case, build_dir, timeout, coverage):
+    """A kept drawn run gets its expectations from the model first."""
+    drawn = getattr(case, "drawn", None)
+    if drawn is not None:
+        outdir = build_dir / "drawn" / case.name
+        outdir.mkdir(parents=True, exist_ok=True)
+        stim = outdir / "stim.txt"
+        expected = subprocess.run([sys.executable, str(runner.EXPECTER), str(drawn), str(stim)],
+                                  cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        if expected.returncode != 0 or not stim.exists():
+            lines = (expected.stderr or expected.stdout).strip().splitlines()
+            return runner.Result(case, reason="model failed: " + (lines[-1] if lines else "no output"))
+        case.stim = stim
+    return engine_run_case(case, build_dir, timeout, coverage)
 
 
 def random_case(seed, layers=runner.RANDOM_LAYERS):
@@ -93,6 +116,8 @@ def load_waivers():
 
 engine_load_cases = runner.load_cases
 engine_selected = runner.selected
+engine_run_case = runner.run_case
+runner.run_case = run_case
 runner.load_cases = load_cases
 runner.random_case = random_case
 runner.selected = selected

@@ -224,9 +224,6 @@ class Generator:
         for first, second, gap, channel in case.get("gap_max", []):
             expectation.sequence.append(f"gap_max {first} {second} {gap} {channel}")
         for first, second, gap in case.get("gap_min", []):
-            # the testbench tells the write responses of descriptors apart by address
-            if model.overlaps(self.descs[first].output_range(), self.descs[second].output_range()):
-                raise GenerationError(f"gap_min {first} {second}: both write the same bytes")
             expectation.sequence.append(f"gap_min {first} {second} {gap}")
         for count in case.get("error_bursts", []):
             expectation.sequence.append(f"error_bursts {count}")

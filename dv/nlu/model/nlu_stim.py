@@ -57,7 +57,9 @@ class Expectation:
         self.errors = list(errors)
         self.strict = strict
         self.sequence = []
+        # (push index, line), written in push order
         self.record_lines = []
+        self.push_index = {}
         self.out_ok = []
         self.abort_spans = []
         self.notes = []
@@ -80,6 +82,7 @@ class Expectation:
         if self.aborted:
             raise GenerationError(f"descriptor {index} is pushed after an abort before idle")
         self.sequence.append("desc " + " ".join(f"{word:x}" for word in desc.words()))
+        self.push_index[id(desc)] = index
         code = unit.push(desc)
         malformed = model.check_push(desc) != 0
         if code == model.CHECK_NO_SLOT and item.refused != code and not malformed:
@@ -92,7 +95,8 @@ class Expectation:
             code = unit.push(desc)
         if code == model.CHECK_ERROR_PENDING and unit.failed and item.refused is None:
             # refused behind an error drain, which stands for a cancelled record
-            self.record_lines.append(f"record {desc.tag_value:x} {model.CAUSE_CANCELLED} 0")
+            line = f"record {desc.tag_value:x} {model.CAUSE_CANCELLED} 0"
+            self.record_lines.append((index, line))
             self.counts["cancelled"] += 1
             return
         if item.refused is not None and code != item.refused:
@@ -169,8 +173,8 @@ class Expectation:
             values = model.output_values(desc, completion.result.codes).ravel()
             keep = ~np.isin(addresses, model.shared_output_bytes(desc))
             owned.append((desc, addresses[keep], values[keep]))
-            self.record_lines.append(f"record_abort {desc.tag_value:x} "
-                                     f"{completion.record.saturated}")
+            self.record_lines.append((self.push_index[id(desc)], f"record_abort "
+                                      f"{desc.tag_value:x} {completion.record.saturated}"))
             self.counts["abort"] += 1
 
         # a byte that a later descriptor of the group writes is that descriptor's to check
@@ -216,7 +220,8 @@ class Expectation:
                                       f"so its cause depends on timing")
             self.counts["failed"] += 1
             count = "-"
-        self.record_lines.append(f"record {record.tag:x} {record.cause} {count}")
+        self.record_lines.append((self.push_index[id(desc)],
+                                  f"record {record.tag:x} {record.cause} {count}"))
 
     def check_bound(self, completion):
         desc = completion.desc
@@ -260,7 +265,8 @@ class Expectation:
         for low, high in model.merge_spans(spans):
             lines.extend(self.out_lines(low, high))
         lines.extend(self.out_ok)
-        lines.extend(self.record_lines)
+        ordered = sorted(self.record_lines, key=lambda item: item[0])
+        lines.extend(line for _, line in ordered)
         return lines
 
     def out_lines(self, low, high):

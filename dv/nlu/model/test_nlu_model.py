@@ -533,3 +533,18 @@ def test_out_bytes_replay(case, tmp_path):
             for offset, value in enumerate(bytes.fromhex(words[2])):
                 found[int(words[1], 16) + offset] = value
     assert found == expected
+
+
+def test_refusal_behind_an_error_keeps_push_order():
+    import rand_expect
+
+    lines = ["seed 3", "# segment 3 count 10 delay 0", "error 10000 10000 read slverr"]
+    for index in range(10):
+        lines.append(f"mem {0x10000 + 0x100 * index:x} {bytes(24).hex()}")
+        desc = legal_desc(tag=index, in_base=0x10000 + 0x100 * index,
+                          out_base=0x20000 + 0x100 * index)
+        lines.append("desc " + " ".join(f"{word:x}" for word in desc.words()))
+    lines.append("wait_idle")
+    stim, _ = rand_expect.expect(rand_expect.DrawnFile("\n".join(lines) + "\n"))
+    records = [line for line in stim if line.startswith("record")]
+    assert records == ["record 0 3 -"] + [f"record {tag:x} 6 0" for tag in range(1, 10)]

@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import nlu_num as num  # noqa: E402
 
 # figures as the specification states them
-DOC_TABLE_ENTRIES = 927
+DOC_TABLE_ENTRIES = 928
 DOC_DELTA = Fraction(25, 32)
 DOC_RHO = Fraction(1, 1 << 23) * (1 + Fraction(1, 1 << 22))
 DOC_EPSILON_Q15 = {"SIGMOID": "0.00391", "TANH": "0.00391", "SOFTMAX": "0.1016"}

@@ -1,0 +1,236 @@
+// per-descriptor channel activity at the AXI ports, found by the address of every beat
+class gw_nlu_tb_perf;
+  localparam real BeatGoal = 1.25;
+  localparam longint IdleGoal = 64;
+
+  virtual gw_tb_axi_if vif;
+  gw_nlu_tb_desc descs[$];
+  longint first_ar[$];
+  longint last_b[$];
+  longint first_r[$];
+  longint last_r[$];
+  longint first_w[$];
+  longint last_w[$];
+  longint r_beats[$];
+  longint w_beats[$];
+
+  // cycles without a beat on each data channel so far, and their count at each descriptor's
+  // first and last beat
+  longint r_idle;
+  longint w_idle;
+  longint r_idle_first[$];
+  longint r_idle_last[$];
+  longint w_idle_first[$];
+  longint w_idle_last[$];
+
+  // bursts in flight, each with its descriptor
+  bit [31:0] read_address[$];
+  int read_beats[$];
+  int read_desc[$];
+  int read_done;
+  bit [31:0] write_address[$];
+  int write_beats[$];
+  int write_owner;
+  int write_done;
+  int response_desc[$];
+  longint written[$];
+  int bursts_open[$];
+
+  function new(virtual gw_tb_axi_if axi);
+    vif = axi;
+  endfunction
+
+  function void add(gw_nlu_tb_desc desc);
+    descs.push_back(desc);
+    first_ar.push_back(-1);
+    last_b.push_back(-1);
+    first_r.push_back(-1);
+    last_r.push_back(-1);
+    first_w.push_back(-1);
+    last_w.push_back(-1);
+    r_beats.push_back(0);
+    w_beats.push_back(0);
+    written.push_back(0);
+    bursts_open.push_back(0);
+    r_idle_first.push_back(0);
+    r_idle_last.push_back(0);
+    w_idle_first.push_back(0);
+    w_idle_last.push_back(0);
+  endfunction
+
+  // Descriptors that share a range are told apart by their writes: a beat belongs to the first
+  // descriptor whose output bytes are not all written, and a read to the first one whose writes
+  // are not all answered, because a later one reads that range only after those responses.
+  function bit writes_done(int index);
+    return written[index] >= longint'(descs[index].element_bytes()) * descs[index].width *
+        descs[index].height * descs[index].channels && bursts_open[index] == 0;
+  endfunction
+
+  function int owner(bit [31:0] address, bit is_write);
+    int first = -1;
+    foreach (descs[i]) begin
+      longint low = longint'(is_write ? descs[i].out_base : descs[i].in_base) & ~64'hf;
+      longint high = is_write ? descs[i].out_last() : descs[i].in_last();
+      if (longint'(address) < low || longint'(address) > high) continue;
+      if (first < 0) first = i;
+      if (is_write ? written[i] < longint'(descs[i].element_bytes()) * descs[i].width *
+          descs[i].height * descs[i].channels : !writes_done(i))
+        return i;
+    end
+    return first;
+  endfunction
+
+  function void step(longint cycle);
+    int index;
+    if (!vif.rst_n || descs.size() == 0) return;
+    if (!(vif.rvalid && vif.rready)) r_idle++;
+    if (!(vif.wvalid && vif.wready)) w_idle++;
+    if (vif.arvalid && vif.arready) begin
+      index = owner(vif.araddr, 0);
+      read_address.push_back(vif.araddr);
+      read_beats.push_back(int'(vif.arlen) + 1);
+      read_desc.push_back(index);
+      if (index >= 0 && first_ar[index] < 0) first_ar[index] = cycle;
+    end
+    if (vif.rvalid && vif.rready && read_desc.size() > 0) begin
+      index = read_desc[0];
+      if (index >= 0) begin
+        if (first_r[index] < 0) begin
+          first_r[index] = cycle;
+          r_idle_first[index] = r_idle;
+        end
+        last_r[index] = cycle;
+        r_idle_last[index] = r_idle;
+        r_beats[index]++;
+      end
+      read_done++;
+      if (read_done == read_beats[0]) begin
+        void'(read_address.pop_front());
+        void'(read_beats.pop_front());
+        void'(read_desc.pop_front());
+        read_done = 0;
+      end
+    end
+    if (vif.awvalid && vif.awready) begin
+      write_address.push_back(vif.awaddr);
+      write_beats.push_back(int'(vif.awlen) + 1);
+    end
+
+    // a burst takes the owner of its first beat
+    if (vif.wvalid && vif.wready && write_address.size() > 0) begin
+      if (write_done == 0) begin
+        index = owner(write_address[0], 1);
+        write_owner = index;
+        response_desc.push_back(index);
+        if (index >= 0) bursts_open[index]++;
+      end
+      index = write_owner;
+      if (index >= 0) begin
+        if (first_w[index] < 0) begin
+          first_w[index] = cycle;
+          w_idle_first[index] = w_idle;
+        end
+        last_w[index] = cycle;
+        w_idle_last[index] = w_idle;
+        w_beats[index]++;
+        written[index] += $countones(vif.wstrb);
+      end
+      write_done++;
+      if (write_done == write_beats[0]) begin
+        void'(write_address.pop_front());
+        void'(write_beats.pop_front());
+        write_done = 0;
+      end
+    end
+    if (vif.bvalid && vif.bready && response_desc.size() > 0) begin
+      index = response_desc.pop_front();
+      if (index >= 0) begin
+        last_b[index] = cycle;
+        bursts_open[index]--;
+      end
+    end
+  endfunction
+
+  // the write channel is the busier one for sigmoid and tanh at 16-bit output
+  function bit write_bound(int index);
+    return descs[index].out16 && !descs[index].softmax();
+  endfunction
+
+  // cycles per beat of the busier channel, from the first AR to the last B
+  function void report_rate(int index);
+    longint cycles = last_b[index] - first_ar[index] + 1;
+    longint beats = write_bound(index) ? w_beats[index] : r_beats[index];
+    real rate;
+    if (first_ar[index] < 0 || last_b[index] < 0 || beats == 0) begin
+      gw_tb_log::error($sformatf("descriptor %0d has no complete traffic to measure", index));
+      return;
+    end
+    rate = real'(cycles) / real'(beats);
+    $display("PERF cycles_per_beat_%0d %.3f", index, rate);
+    $display("PERF %s_beats_%0d %0d", write_bound(index) ? "w" : "r", index, beats);
+    if (rate > BeatGoal)
+      gw_tb_log::error($sformatf("descriptor %0d takes %.3f cycles per %s beat, above %.2f",
+                                 index, rate, write_bound(index) ? "W" : "R", BeatGoal));
+  endfunction
+
+  // idle cycles of the busier channel between two independent descriptors
+  function void report_idle(int first, int second);
+    check_gap_max(first, second, IdleGoal, write_bound(first));
+  endfunction
+
+  // checks of a stimulus file, by descriptor number in file order
+  function void check_beat_cycles(int index, real fraction, bit on_write, longint rec_cycles);
+    longint beats = on_write ? w_beats[index] : r_beats[index];
+    longint cycles = last_b[index] - first_ar[index] + 1;
+    if (beats == 0 || first_ar[index] < 0 || last_b[index] < 0) begin
+      gw_tb_log::error($sformatf("descriptor %0d has no complete traffic to measure", index));
+      return;
+    end
+    $display("PERF cycles_per_beat_%0d %.3f", index, real'(cycles) / real'(beats));
+    $display("PERF rec_cycles_per_beat_%0d %.3f", index, real'(rec_cycles) / real'(beats));
+    if (real'(cycles) > fraction * real'(beats))
+      gw_tb_log::error($sformatf("descriptor %0d: %0d cycles from its first AR to its last B %s",
+                                 index, cycles, $sformatf("over %0d %s beats, above %.3f", beats,
+                                 on_write ? "W" : "R", fraction)));
+  endfunction
+
+  function void check_gap_max(int first, int second, longint limit, bit on_write);
+    longint idle;
+    if ((on_write ? last_w[first] : last_r[first]) < 0 ||
+        (on_write ? first_w[second] : first_r[second]) < 0) begin
+      gw_tb_log::error($sformatf("descriptors %0d and %0d have no beats to compare", first, second));
+      return;
+    end
+    idle = on_write ? w_idle_first[second] - w_idle_last[first] :
+        r_idle_first[second] - r_idle_last[first];
+    if (idle < 0) idle = 0;
+    $display("PERF gap_%0d_%0d %0d", first, second, idle);
+    if (idle > limit)
+      gw_tb_log::error($sformatf("%s channel idles %0d cycles from descriptor %0d to %0d, above %0d",
+                                 on_write ? "write" : "read", idle, first, second, limit));
+  endfunction
+
+  function void check_gap_min(int first, int second, longint limit);
+    longint gap = first_ar[second] - last_b[first];
+    $display("PERF b_to_ar_%0d_%0d %0d", first, second, gap);
+    if (last_b[first] < 0 || first_ar[second] < 0)
+      gw_tb_log::error($sformatf("descriptors %0d and %0d have no B and AR to compare", first,
+                                 second));
+    else if (gap < limit)
+      gw_tb_log::error($sformatf("descriptor %0d reads %0d cycles after the last B of %0d, below %0d",
+                                 second, gap, first, limit));
+  endfunction
+
+  // a reader of an earlier output reads nothing before that output's last write response
+  function void report_dependent(int first, int second, int latency_floor);
+    longint gap = first_r[second] - last_r[first] - 1;
+    $display("PERF gap_%0d_%0d %0d", first, second, gap);
+    $display("PERF ar_after_b_%0d_%0d %0d", first, second, first_ar[second] - last_b[first]);
+    if (first_ar[second] <= last_b[first])
+      gw_tb_log::error($sformatf("descriptor %0d reads at %0d before the last B of %0d at %0d",
+                                 second, first_ar[second], first, last_b[first]));
+    if (gap < latency_floor)
+      gw_tb_log::error($sformatf("read gap of %0d cycles from %0d to %0d, below %0d", gap, first,
+                                 second, latency_floor));
+  endfunction
+endclass

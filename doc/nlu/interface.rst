@@ -329,8 +329,8 @@ clears it, the bit stays set.
    * - 0x018
      - ``ERR_DESC``
      - RO
-     - Bits 15:0 tag and bits 19:16 cause of the failing descriptor, written
-       when draining ends. Cleared when ``ERR_STATUS`` becomes zero.
+     - Bits 15:0 tag and bits 19:16 cause of the logged descriptor (see
+       "Errors and abort"). Cleared when ``ERR_STATUS`` becomes zero.
    * - 0x01C
      - ``ERR_ADDR``
      - RO
@@ -530,16 +530,23 @@ every outstanding burst has returned its data or response. The failing
 descriptor then gets a record with its cause, and every later accepted
 descriptor, including those still in the queue, gets a CANCELLED record.
 Where several descriptors get errors, the earliest in push order is the
-failing one, and its cause and the address of one of its failing bursts are
-logged in ``ERR_DESC`` and ``ERR_ADDR``. ``ERR_STATUS`` takes the bit of the
-logged cause, and ``IRQ_STATUS.ERROR`` is set.
+failing one, and a later descriptor that saw an error of its own is
+CANCELLED.
 
 Writing ``CTRL.ABORT`` while any descriptor is pending issues no new burst,
 drains in the same way, and then ends every descriptor not yet completed:
-those that had started with an ABORTED record and those that had not with a
-CANCELLED record. ``ERR_STATUS.ABORT`` is set. An abort while nothing is
-pending does nothing. An abort that meets an error drain ends it as an abort
-drain, with the earliest failing descriptor keeping its error cause.
+those that had left the queue with an ABORTED record and those still in it
+with a CANCELLED record. ``ERR_STATUS.ABORT`` is set. An abort while nothing
+is pending does nothing. An abort that meets an error drain ends it as an
+abort drain, in which the failing descriptor keeps its error cause and the
+descriptors before it that had not completed are ABORTED.
+
+Every record with the cause SLVERR, DECERR or ABORTED sets the matching bit
+of ``ERR_STATUS`` and ``IRQ_STATUS.ERROR``, so an abort that meets an error
+drain leaves two bits set. ``ERR_DESC`` and ``ERR_ADDR`` log the failing
+descriptor of an error drain, with the address of one of its failing bursts,
+and in a drain without a bus error the first descriptor that the abort
+ended. They are written with that descriptor's record.
 
 Outputs already written by a descriptor that does not complete OK are
 unspecified, and so is its saturation count. A CANCELLED record has a

@@ -378,12 +378,16 @@ class gw_nlu_tb_directed;
     env.write(env.RegIrqEnable, 32'h3);
     first = make_desc(rng.range(FUNC_SIGMOID, FUNC_SOFTMAX_S), 1, rng.range(30, 64),
                       rng.range(4, 12), rng.range(4, 16));
-    second = small_desc();
+    second = make_desc(rng.range(FUNC_SIGMOID, FUNC_SOFTMAX_S), rng.coin(), rng.range(20, 64),
+                       rng.range(4, 12), rng.range(4, 16));
     allow_output(first);
     allow_output(second);
     push(first);
     push(second);
-    engine.wait_write_burst();
+
+    // odd seeds abort as the second starts reading, so that both can be running
+    if (env.plan.seed[0]) wait_read_of(second);
+    else engine.wait_write_burst();
     env.sample_abort();
     env.write(env.RegCtrl, 32'h1);
     abort_cycle = env.cycle;
@@ -411,6 +415,14 @@ class gw_nlu_tb_directed;
     if (env.record_of_desc[1].cause == gw_tb_env::CauseOk)
       env.expect_read(env.RegErrStatus, 32'h0, "ERR_STATUS after an abort that found nothing");
     else env.expect_read(env.RegErrStatus, 32'h20, "ERR_STATUS after the abort");
+
+    // ERR_DESC logs the first ABORTED record, and stays zero when none was aborted
+    if (env.record_of_desc[0].cause == gw_tb_env::CauseAbort)
+      env.expect_read(env.RegErrLayer, {12'd0, 4'(gw_tb_env::CauseAbort), first.tag}, "ERR_DESC");
+    else if (env.record_of_desc[1].cause == gw_tb_env::CauseAbort)
+      env.expect_read(env.RegErrLayer, {12'd0, 4'(gw_tb_env::CauseAbort), second.tag}, "ERR_DESC");
+    else env.expect_read(env.RegErrLayer, 0, "ERR_DESC without an ABORTED record");
+    env.expect_read(env.RegErrAddr, 0, "ERR_ADDR after the abort");
     env.expect_read(env.RegStatus, 0, "STATUS after the records of the abort");
     env.wait_idle();
 
@@ -418,6 +430,17 @@ class gw_nlu_tb_directed;
     expect_ok(third);
     push(third);
     env.conclude();
+  endtask
+
+  task wait_read_of(gw_nlu_tb_desc desc);
+    longint start = env.cycle;
+    longint low = longint'(desc.in_base) & ~64'hf;
+    while (env.cycle - start < 400000) begin
+      env.wait_cycles(1);
+      if (env.axi_vif.arvalid && env.axi_vif.arready && longint'(env.axi_vif.araddr) >= low &&
+          longint'(env.axi_vif.araddr) <= desc.in_last())
+        return;
+    end
   endtask
 
   // done and error interrupts against their status bits and enables

@@ -438,9 +438,11 @@ x − ``ZX`` (SIGMOID and TANH) or from the number of maxima of its vector
        random AXI inputs, an access in the first cycle after reset, reset
        values, then a descriptor that must complete correctly.
    * - ``nlu_abort_write``
-     - Two descriptors, an abort inside a write burst, the drain, the
-       records in the order OK, ABORTED and CANCELLED, ``ERR_STATUS``, the
-       outputs of OK records, and a descriptor after the error is cleared.
+     - Two descriptors and an abort, inside a write burst on even seeds and
+       at the first read of the second descriptor on odd seeds, so that both
+       can be running. The drain, the records in the order OK, ABORTED and
+       CANCELLED, ``ERR_STATUS``, ``ERR_DESC``, ``ERR_ADDR``, the outputs of
+       OK records, and a descriptor after the error is cleared.
    * - ``nlu_irq``
      - ``irq_done`` and ``irq_error`` against ``IRQ_STATUS`` and
        ``IRQ_ENABLE``: enabled while set, cleared, rising with a record,

@@ -500,7 +500,7 @@ def main():
     for result in results:
         if result.status in ("FAIL", "XFAIL") and result.case.layers:
             print(f"rerun {result.case.name} (seed {result.case.seed}): "
-                  f"{sys.executable} dv/run_tests.py --layers {result.case.layers} "
+                  f"{sys.executable} {sys.argv[0]} --layers {result.case.layers} "
                   f"{rerun_options}{result.case.name}")
     passed = sum(r.status in ("PASS", "XPASS") for r in results)
     failed = sum(r.status == "FAIL" for r in results)

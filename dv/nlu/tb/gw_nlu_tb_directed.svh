@@ -382,6 +382,8 @@ class gw_nlu_tb_directed;
                        rng.range(4, 12), rng.range(4, 16));
     allow_output(first);
     allow_output(second);
+    env.perf.add(first);
+    env.perf.add(second);
     push(first);
     push(second);
 
@@ -391,6 +393,7 @@ class gw_nlu_tb_directed;
     env.sample_abort();
     env.write(env.RegCtrl, 32'h1);
     abort_cycle = env.cycle;
+    env.abort_cycle = abort_cycle;
     gw_tb_log::info($sformatf("abort after %0d W beats", env.monitor.w_beats));
     do env.read(env.RegStatus, value); while (value[1:0] != 0 && env.cycle - abort_cycle < 100000);
     if (value[1:0] != 0) begin

@@ -234,6 +234,12 @@ class gw_nlu_tb_env extends gw_tb_env;
     rank_of_group = group_cause == CauseOk ? 0 : group_cause == CauseAbort ? 1 : 2;
     rank = cause == CauseOk ? 0 : cause == CauseAbort ? 1 : cause == CauseCancelled ? 2 : -1;
     if (rank < rank_of_group) return group_cause;
+
+    // a descriptor that issued a read before the abort took effect had started
+    if (cause == CauseCancelled && abort_cycle >= 0 && started_before(slot_desc[next_slot], abort_cycle))
+      gw_tb_log::error($sformatf("descriptor %0d read from cycle %0d, before the abort at %0d, %s",
+                                 slot_desc[next_slot], perf.first_ar[slot_desc[next_slot]],
+                                 abort_cycle, "and got CANCELLED instead of ABORTED"));
     group_cause = cause;
     if (cause == CauseAbort) begin
       group_aborted++;
@@ -241,6 +247,11 @@ class gw_nlu_tb_env extends gw_tb_env;
     end
     abort_hit = cause != CauseOk;
     return cause;
+  endfunction
+
+  function bit started_before(int index, longint limit);
+    return index < perf.first_ar.size() && perf.first_ar[index] >= 0 &&
+        perf.first_ar[index] < limit;
   endfunction
 
   // ERR_DESC names the earliest descriptor with SLVERR or DECERR, and errors_abort lines check

@@ -229,7 +229,9 @@ section "Checks") with these differences. A record is read from ``REC_INFO``,
 must have a nonzero ``REC_CYCLES``, a CANCELLED record a saturation count of
 zero, and a record with a count in its ``record`` line must match it exactly
 whatever its cause. The records of an abort must read as OK, ABORTED and
-CANCELLED records in that order, any number of each. The engine's check of
+CANCELLED records in that order, any number of each, and a descriptor that
+issued a read burst before the abort was written had started, so it must not
+get a CANCELLED record. The engine's check of
 ``ERR_STATUS``, ``ERR_DESC`` and ``ERR_ADDR`` at a failing record is made for
 the first SLVERR or DECERR record between two waits for idle, and the
 ``errors`` and ``errors_abort`` lines check them again when the block is

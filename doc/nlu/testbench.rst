@@ -231,11 +231,14 @@ zero, and a record with a count in its ``record`` line must match it exactly
 whatever its cause. The records of an abort must read as OK, ABORTED and
 CANCELLED records in that order, any number of each, and a descriptor that
 issued a read burst before the abort was written had started, so it must not
-get a CANCELLED record. The engine's check of
-``ERR_STATUS``, ``ERR_DESC`` and ``ERR_ADDR`` at a failing record is made for
-the first SLVERR or DECERR record between two waits for idle, and the
-``errors`` and ``errors_abort`` lines check them again when the block is
-idle.
+get a CANCELLED record. The engine's check of ``ERR_STATUS``, ``ERR_DESC``
+and ``ERR_ADDR`` at a failing record is made for the first SLVERR or DECERR
+record between two waits for idle, and the ``errors`` and ``errors_abort``
+lines check them again when the block is idle.
+
+In a stimulus run every read burst must cover only 16-byte words that hold an
+input byte of a pushed descriptor, which is the engine's ``+read_words_check``
+turned on for this block.
 
 The specification gives no latency from an abort to the last new burst, so
 the testbench uses the engine's eight cycles. An abort written after every

@@ -229,11 +229,16 @@ section "Checks") with these differences. A record is read from ``REC_INFO``,
 must have a nonzero ``REC_CYCLES``, a CANCELLED record a saturation count of
 zero, and a record with a count in its ``record`` line must match it exactly
 whatever its cause. The records of an abort must read as OK, ABORTED and
-CANCELLED records in that order, any number of each. The engine's check of
-``ERR_STATUS``, ``ERR_DESC`` and ``ERR_ADDR`` at a failing record is made for
-the first SLVERR or DECERR record between two waits for idle, and the
-``errors`` and ``errors_abort`` lines check them again when the block is
-idle.
+CANCELLED records in that order, any number of each, and a descriptor that
+issued a read burst before the abort was written had started, so it must not
+get a CANCELLED record. The engine's check of ``ERR_STATUS``, ``ERR_DESC``
+and ``ERR_ADDR`` at a failing record is made for the first SLVERR or DECERR
+record between two waits for idle, and the ``errors`` and ``errors_abort``
+lines check them again when the block is idle.
+
+In a stimulus run every read burst must cover only 16-byte words that hold an
+input byte of a pushed descriptor, which is the engine's ``+read_words_check``
+turned on for this block.
 
 The specification gives no latency from an abort to the last new burst, so
 the testbench uses the engine's eight cycles. An abort written after every
@@ -438,9 +443,11 @@ x − ``ZX`` (SIGMOID and TANH) or from the number of maxima of its vector
        random AXI inputs, an access in the first cycle after reset, reset
        values, then a descriptor that must complete correctly.
    * - ``nlu_abort_write``
-     - Two descriptors, an abort inside a write burst, the drain, the
-       records in the order OK, ABORTED and CANCELLED, ``ERR_STATUS``, the
-       outputs of OK records, and a descriptor after the error is cleared.
+     - Two descriptors and an abort, inside a write burst on even seeds and
+       at the first read of the second descriptor on odd seeds, so that both
+       can be running. The drain, the records in the order OK, ABORTED and
+       CANCELLED, ``ERR_STATUS``, ``ERR_DESC``, ``ERR_ADDR``, the outputs of
+       OK records, and a descriptor after the error is cleared.
    * - ``nlu_irq``
      - ``irq_done`` and ``irq_error`` against ``IRQ_STATUS`` and
        ``IRQ_ENABLE``: enabled while set, cleared, rising with a record,

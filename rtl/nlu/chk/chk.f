@@ -1,0 +1,1 @@
+gw_nlu_csr_chk.sv

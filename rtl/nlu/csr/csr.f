@@ -1,0 +1,2 @@
+gw_nlu_csr_check.sv
+gw_nlu_csr.sv

@@ -537,9 +537,14 @@ logged cause, and ``IRQ_STATUS.ERROR`` is set.
 Writing ``CTRL.ABORT`` while any descriptor is pending issues no new burst,
 drains in the same way, and then ends every descriptor not yet completed:
 those that had started with an ABORTED record and those that had not with a
-CANCELLED record. ``ERR_STATUS.ABORT`` is set. An abort while nothing is
-pending does nothing. An abort that meets an error drain ends it as an abort
-drain, with the earliest failing descriptor keeping its error cause.
+CANCELLED record. ``ERR_STATUS.ABORT`` is set when the write takes effect.
+An abort while nothing is pending, which includes a write in the cycle in
+which the last pending descriptor gets its record, does nothing. An abort that
+meets an error drain ends it as an abort drain, with the earliest failing
+descriptor keeping its error cause. ``ERR_DESC`` and ``ERR_ADDR`` then log
+that descriptor, even when descriptors ahead of it got ABORTED records. In a
+drain with no SLVERR or DECERR they log the first ABORTED record, and when
+every record of the drain is CANCELLED they stay zero.
 
 Outputs already written by a descriptor that does not complete OK are
 unspecified, and so is its saturation count. A CANCELLED record has a

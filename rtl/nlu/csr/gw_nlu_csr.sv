@@ -146,6 +146,8 @@ module gw_nlu_csr
   cause_e err_cause;
   logic [ADDR_W-1:0] err_addr;
   logic err_logged;
+  logic err_log;
+  logic bus_error;
   logic [CHECK_W-1:0] err_check;
   logic [STAT_W-1:0] cycle;
   logic failure;
@@ -457,13 +459,16 @@ module gw_nlu_csr
     end
   end
 
-  assign err_clear  = (write_done && (reg_addr == REG_ERR_STATUS)) ? wdata[ERR_W-1:0] : '0;
-  assign err_kept   = err_status & ~err_clear;
-  assign err_next   = err_kept | err_set;
+  assign err_clear = (write_done && (reg_addr == REG_ERR_STATUS)) ? wdata[ERR_W-1:0] : '0;
+  assign err_kept = err_status & ~err_clear;
+  assign err_next = err_kept | err_set;
 
-  // the first failing record since ERR_STATUS was last zero is logged, and later records of
-  // the same drain, which can be several ABORTED ones, leave the log alone
+  // A drain can write several ABORTED records, and in a drain that an abort ends they can come
+  // ahead of the failing descriptor's. The log therefore takes the first bus error, or the first
+  // ABORTED record when there is none, since ERR_STATUS was last zero.
+  assign bus_error = (desc.done.cause == CAUSE_SLVERR) || (desc.done.cause == CAUSE_DECERR);
   assign err_logged = (err_cause != CAUSE_OK) && (err_kept != '0);
+  assign err_log = failure && (!err_logged || (bus_error && (err_cause == CAUSE_ABORT)));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -473,14 +478,10 @@ module gw_nlu_csr
       err_addr <= '0;
     end else begin
       err_status <= err_next;
-      if (failure && !err_logged) begin
+      if (err_log) begin
         err_tag   <= pending_tag;
         err_cause <= desc.done.cause;
-        if ((desc.done.cause == CAUSE_SLVERR) || (desc.done.cause == CAUSE_DECERR)) begin
-          err_addr <= desc.done.err_addr;
-        end else begin
-          err_addr <= '0;
-        end
+        err_addr  <= bus_error ? desc.done.err_addr : '0;
       end else if (err_next == '0) begin
         err_tag   <= '0;
         err_cause <= CAUSE_OK;

@@ -15,6 +15,9 @@ RTL_F := rtl/gw.f
 CHK_F := rtl/chk/chk.f
 TOP := gw_top
 VLT := rtl/lint/gw.vlt
+NLU_F := rtl/nlu/nlu.f
+NLU_CHK_F := rtl/nlu/chk/chk.f
+NLU_TOP := gw_nlu_top
 
 UNIT_TESTS :=
 -include dv/unit/*/unit.mk
@@ -40,10 +43,15 @@ lint:
 	verilator --lint-only -Wall $(VLT) -F $(RTL_F) -F $(CHK_F) --top-module $(TOP)
 	slang --quiet -F $(RTL_F) --top $(TOP)
 	slang --quiet -F $(RTL_F) -F $(CHK_F) --top $(TOP)
+	verilator --lint-only -Wall $(VLT) -F $(NLU_F) --top-module $(NLU_TOP)
+	verilator --lint-only -Wall $(VLT) -F $(NLU_F) -F $(NLU_CHK_F) --top-module $(NLU_TOP)
+	slang --quiet -F $(NLU_F) --top $(NLU_TOP)
+	slang --quiet -F $(NLU_F) -F $(NLU_CHK_F) --top $(NLU_TOP)
 
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+	yosys -q -l $(BUILD)/elab/nlu_elab.log -c syn/elab_nlu.tcl
 
 test: unit model-test top-test reduced-test
 

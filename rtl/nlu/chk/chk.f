@@ -1,1 +1,3 @@
+../../chk/gw_fifo_chk.sv
+../../chk/gw_dma_chk.sv
 gw_nlu_csr_chk.sv

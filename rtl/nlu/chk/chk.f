@@ -1,3 +1,5 @@
 ../../chk/gw_fifo_chk.sv
 ../../chk/gw_dma_chk.sv
 gw_nlu_csr_chk.sv
+gw_nlu_eval_chk.sv
+gw_nlu_out_chk.sv

@@ -1,2 +1,3 @@
+../../csr/gw_csr_mul.sv
 gw_nlu_csr_check.sv
 gw_nlu_csr.sv

@@ -59,6 +59,47 @@ Units
 Internal interfaces
 -------------------
 
+Descriptors and records (``gw_nlu_desc_if``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+gw_nlu_csr holds accepted descriptors in an eight-entry queue and offers them
+to gw_nlu_seq in push order. The push checks have already worked out the last
+byte of each range, so ``in_last`` and ``out_last`` give the closed input and
+output ranges that gw_nlu_seq compares between descriptors. ``layer`` counts
+accepted pushes modulo eight.
+
+gw_nlu_seq answers every accepted descriptor with exactly one record, in push
+order, as a one-cycle ``done_valid`` pulse. That includes the CANCELLED
+records of descriptors still in the queue, which gw_nlu_seq takes from the
+queue while it drains. gw_nlu_csr adds the tag from its own list of pending
+descriptors, so the record carries only the fields below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Meaning
+   * - ``layer``
+     - The descriptor's ``layer``, checked against push order.
+   * - ``cause``
+     - OK, SLVERR, DECERR, ABORTED or CANCELLED.
+   * - ``err_addr``
+     - Address of a failing burst, used only with SLVERR and DECERR.
+   * - ``saturated``
+     - Saturated outputs, zero with CANCELLED.
+   * - ``cycles``
+     - ``REC_CYCLES``, from the cycle in which the descriptor left the queue
+       to the cycle of ``done_valid``, counted on ``cycle``.
+
+``abort_req`` is a one-cycle pulse, sent the cycle after a ``CTRL.ABORT``
+write that found a descriptor pending. It can therefore arrive just after the
+last pending record, and gw_nlu_seq must then ignore it when it holds no
+descriptor and the queue is empty. gw_nlu_csr shows ``STATUS.DRAINING`` and
+refuses pushes from the write until a record other than OK arrives or nothing
+is pending, and after that for as long as ``draining`` is high. ``idle`` is
+not used by gw_nlu_csr.
+
 Commands (``gw_nlu_cmd_if``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -18,13 +18,15 @@ VLT_PKG := -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/if/if.f -F $(ROOT)/rtl/lib/li
 
 .PHONY: formal formal-dma formal-csr formal-sim formal-sim-dma formal-sim-dma-squash formal-sim-csr
 
+include $(FORMAL_SRC)/nlu/nlu.mk
+
 # The sby runs and the harness simulations go in parallel to stay within the CI budget. sby
 # exits nonzero on a failed, errored or undecided task, and on a cover task whose scenario is
 # not reached within its depth, and the recipe fails if any run does. MAKEFLAGS is cleared for
 # sby, which would otherwise take its task slots from this make.
 formal:
 	mkdir -p $(FORMAL_BUILD)
-	$(MAKE) -f $(FORMAL_MK) ROOT=$(ROOT) -j$(FORMAL_MAKE_JOBS) formal-dma formal-csr formal-sim
+	$(MAKE) -f $(FORMAL_MK) ROOT=$(ROOT) -j$(FORMAL_MAKE_JOBS) formal-dma formal-csr formal-sim formal-nlu
 
 formal-dma:
 	mkdir -p $(FORMAL_BUILD)

@@ -523,8 +523,16 @@ module tb_gw_nlu_csr;
     s[S_OUT_CH] = orp * h + $urandom_range(0, 256);
     s[S_SHAPE] = {6'd0, 10'(h), 6'd0, 10'(w)};
     s[S_CHANNELS] = {21'd0, 11'(c)};
-    s[S_FUNC] = {8'd0, 8'($urandom), 3'd0, 5'($urandom_range(0, 15)), 3'd0, out16, 1'b0,
-                 3'($urandom_range(0, 3))};
+    s[S_FUNC] = {
+      8'd0,
+      8'($urandom),
+      3'd0,
+      5'($urandom_range(0, 15)),
+      3'd0,
+      out16,
+      1'b0,
+      3'($urandom_range(0, 3))
+    };
     s[S_SCALE] = {10'd0, 6'($urandom_range(0, 31)), 16'($urandom_range(1, 65535))};
     s[S_OUT_ZERO] = {16'd0, out16 ? 16'($urandom) : 16'($signed(8'($urandom)))};
     s[S_TAG] = {16'd0, 16'($urandom)};
@@ -581,8 +589,8 @@ module tb_gw_nlu_csr;
         case (which)
           0: s[S_SHAPE][9:0] = $urandom_range(0, 1) ? 10'd0 : 10'($urandom_range(513, 1023));
           1: s[S_SHAPE][25:16] = $urandom_range(0, 1) ? 10'd0 : 10'($urandom_range(513, 1023));
-          default: s[S_CHANNELS][10:0] = $urandom_range(0, 1) ? 11'd0 :
-              11'($urandom_range(1025, 2047));
+          default:
+          s[S_CHANNELS][10:0] = $urandom_range(0, 1) ? 11'd0 : 11'($urandom_range(1025, 2047));
         endcase
       end
       4: begin
@@ -615,9 +623,9 @@ module tb_gw_nlu_csr;
       8: s[S_IN_ROW+$urandom_range(0, 3)] = $urandom;
       9: begin
         s[S_OUT_BASE] = s[S_IN_BASE];
-        s[S_OUT_ROW] = s[S_IN_ROW];
-        s[S_OUT_CH] = s[S_IN_CH];
-        s[S_FUNC][4] = 1'($urandom_range(0, 3) == 0);
+        s[S_OUT_ROW]  = s[S_IN_ROW];
+        s[S_OUT_CH]   = s[S_IN_CH];
+        s[S_FUNC][4]  = 1'($urandom_range(0, 3) == 0);
         s[S_OUT_ZERO] = {16'd0, 16'($signed(8'($urandom)))};
         if ($urandom_range(0, 3) == 0) begin
           s[S_OUT_ROW+$urandom_range(0, 1)] += 32'($urandom_range(1, 3));
@@ -645,6 +653,21 @@ module tb_gw_nlu_csr;
     read(CYCLE, first);
     read(CYCLE, second);
     check(second - first == 2, $sformatf("CYCLE stepped by %0d over one read", second - first));
+
+    // a read returns the value of the setup cycle
+    apb.psel = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b0;
+    apb.paddr = CYCLE;
+    first = desc.cycle;
+    @(negedge clk);
+    apb.penable = 1'b1;
+    check(apb.pready && apb.prdata == first, $sformatf(
+          "CYCLE read %0d, the setup cycle held %0d", apb.prdata, first));
+    @(negedge clk);
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+
     first = desc.cycle;
     @(negedge clk);
     check(desc.cycle == first + 1, "cycle port");
@@ -815,7 +838,7 @@ module tb_gw_nlu_csr;
     push_checked(7, code);
     clear_errors();
     s[S_FUNC][4] = 1'b1;
-    s[S_OUT_CH] = 64;
+    s[S_OUT_CH]  = 64;
     s[S_OUT_ROW] = 16;
     write_stage(s);
     push_checked(0, code);
@@ -839,16 +862,16 @@ module tb_gw_nlu_csr;
     push_checked(8, code);
     clear_errors();
     s[S_OUT_BASE] = 32'h8000_0000;
-    s[S_IN_BASE] = 32'(TOP - in_len + 1);
+    s[S_IN_BASE]  = 32'(TOP - in_len + 1);
     write_stage(s);
     push_checked(8, code);
     clear_errors();
     s[S_IN_BASE] = 32'h0;
-    s[S_IN_CH] = 32'hffff_ffff;
+    s[S_IN_CH]   = 32'hffff_ffff;
     write_stage(s);
     push_checked(8, code);
     clear_errors();
-    s[S_IN_CH] = 32'd262_144;
+    s[S_IN_CH]   = 32'd262_144;
     s[S_OUT_ROW] = 32'hffff_fff0;
     write_stage(s);
     push_checked(8, code);
@@ -885,7 +908,7 @@ module tb_gw_nlu_csr;
     push_checked(9, code);
     clear_errors();
     s[S_OUT_ROW] = s[S_IN_ROW];
-    s[S_OUT_CH] = s[S_IN_CH] + 1;
+    s[S_OUT_CH]  = s[S_IN_CH] + 1;
     write_stage(s);
     push_checked(9, code);
     clear_errors();
@@ -947,8 +970,11 @@ module tb_gw_nlu_csr;
       done_edge = write_edge[int'(PUSH)];
       expect_refused = draining_at[done_edge-1];
       check(refused == expect_refused, $sformatf(
-            "push with draining dropped after %0d cycles refused=%0d, expected %0d", delay,
-            refused, expect_refused));
+            "push with draining dropped after %0d cycles refused=%0d, expected %0d",
+            delay,
+            refused,
+            expect_refused
+            ));
       hits[expect_refused]++;
       if (!refused) begin
         next_layer++;
@@ -1130,9 +1156,10 @@ module tb_gw_nlu_csr;
       order = (set_edge < clear_edge) ? 0 : (set_edge == clear_edge) ? 1 : 2;
       hits[order]++;
       read(IRQ_STATUS, data);
-      check(data == ((order == 0) ? 32'h0 : 32'h3), $sformatf(
-            "IRQ_STATUS %08h with the record %0d cycles after the clear", data,
-            set_edge - clear_edge));
+      check(
+          data == ((order == 0) ? 32'h0 : 32'h3), $sformatf(
+          "IRQ_STATUS %08h with the record %0d cycles after the clear", data, set_edge - clear_edge
+          ));
       write(ERR_STATUS, 32'h3f);
       expect_reg(ERR_STATUS, 32'h0, "clear after the sweep");
       pop_all();
@@ -1167,17 +1194,19 @@ module tb_gw_nlu_csr;
       set_edge = record_edges[0];
       order = (set_edge < clear_edge) ? 0 : (set_edge == clear_edge) ? 1 : 2;
       read(ERR_STATUS, data);
-      check(data == ((order == 0) ? 32'h0 : 32'h10), $sformatf(
-            "ERR_STATUS %08h with the record %0d cycles after the clear", data,
-            set_edge - clear_edge));
+      check(
+          data == ((order == 0) ? 32'h0 : 32'h10), $sformatf(
+          "ERR_STATUS %08h with the record %0d cycles after the clear", data, set_edge - clear_edge
+          ));
       read(ERR_DESC, data);
       check(data == ((order == 0) ? 32'h0 : {12'd0, 4'(CAUSE_DECERR), 16'h0b10 + 16'(delay)}),
-            $sformatf("ERR_DESC %08h with the record %0d cycles after the clear", data,
-                      set_edge - clear_edge));
+            $sformatf(
+            "ERR_DESC %08h with the record %0d cycles after the clear", data, set_edge - clear_edge
+            ));
       read(ERR_ADDR, data);
       check(data == ((order == 0) ? 32'h0 : 32'h0b00_0000 + delay), $sformatf(
-            "ERR_ADDR %08h with the record %0d cycles after the clear", data,
-            set_edge - clear_edge));
+            "ERR_ADDR %08h with the record %0d cycles after the clear", data, set_edge - clear_edge
+            ));
       clear_errors();
       pop_all();
     end
@@ -1236,8 +1265,7 @@ module tb_gw_nlu_csr;
     expect_reg(ERR_ADDR, 32'h0, "ERR_ADDR after abort");
     expect_reg(IRQ_STATUS, 32'h3, "DONE and ERROR after abort");
     for (int i = 0; i < 5; i++) begin
-      check(expect_record[i].cause == ((i < 3) ? CAUSE_ABORT : CAUSE_CANCELLED),
-            "stand-in causes");
+      check(expect_record[i].cause == ((i < 3) ? CAUSE_ABORT : CAUSE_CANCELLED), "stand-in causes");
     end
     pop_all();
     clear_errors();
@@ -1353,7 +1381,7 @@ module tb_gw_nlu_csr;
     logic [31:0] data;
     $display("test: abort meeting the last record");
     hits = '{0, 0};
-    seq_ready_pct   = 100;
+    seq_ready_pct = 100;
     seq_latency_min = 12;
     seq_latency_max = 12;
     for (int delay = 0; delay < 24; delay++) begin

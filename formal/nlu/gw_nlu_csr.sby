@@ -13,7 +13,7 @@ order: abc bmc3
 reach: smtbmc yices
 
 [script]
-order: read_slang -DFORMAL -DGW_FV_NARROW -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/nlu/pkg/pkg.f -F rtl/nlu/if/if.f rtl/nlu/csr/gw_nlu_csr.sv formal/nlu/gw_nlu_csr_check_fv.sv formal/nlu/gw_nlu_csr_fv.sv --top gw_nlu_csr_fv
+order: read_slang -DFORMAL -DGW_FV_ENTRIES -DGW_FV_NARROW -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/nlu/pkg/pkg.f -F rtl/nlu/if/if.f rtl/nlu/csr/gw_nlu_csr.sv formal/nlu/gw_nlu_csr_check_fv.sv formal/nlu/gw_nlu_csr_fv.sv --top gw_nlu_csr_fv
 reach: read_slang -DFORMAL -DGW_FV_REACH -F rtl/pkg/pkg.f -F rtl/if/if.f -F rtl/lib/lib.f -F rtl/nlu/pkg/pkg.f -F rtl/nlu/if/if.f rtl/nlu/csr/gw_nlu_csr.sv formal/nlu/gw_nlu_csr_check_fv.sv formal/nlu/gw_nlu_csr_fv.sv --top gw_nlu_csr_fv
 prep -flatten -top gw_nlu_csr_fv
 memory_map

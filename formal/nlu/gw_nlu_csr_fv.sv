@@ -311,6 +311,67 @@ module gw_nlu_csr_fv
 
   assume property (@(posedge clk) started || !rst_n);
 
+`ifdef GW_FV_ENTRIES
+  // Every queue entry matches the ring of accepted pushes and every pointer pair its count,
+  // which makes the order properties inductive.
+  localparam int RING_W = PTR_W - 1;
+  localparam int RECORD_W = TAG_W + CAUSE_W + 2 * STAT_W;
+
+  logic [QUEUE_DEPTH-1:0] desc_entry_ok;
+  logic [QUEUE_DEPTH-1:0] pending_entry_ok;
+  logic [QUEUE_DEPTH-1:0] record_entry_ok;
+  logic [QUEUE_DEPTH-1:0] held_entry_ok;
+  logic pointers_ok;
+  logic stalled_ok;
+
+  always_comb begin
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      logic [LAYER_W-1:0] desc_at;
+      logic [LAYER_W-1:0] pending_at;
+      logic [LAYER_W-1:0] record_at;
+      logic [LAYER_W-1:0] held_at;
+      logic [PTR_W-1:0] hand_k;
+      logic [PTR_W-1:0] done_k;
+      logic [PTR_W-1:0] pop_k;
+      nlu_desc_t queued;
+      desc_at = dut.u_desc_fifo.rd_ptr + LAYER_W'(k);
+      pending_at = dut.u_pending_fifo.rd_ptr + LAYER_W'(k);
+      record_at = dut.u_record_fifo.rd_ptr + LAYER_W'(k);
+      held_at = held_head[LAYER_W-1:0] + LAYER_W'(k);
+      hand_k = hand_ptr + PTR_W'(k);
+      done_k = done_ptr + PTR_W'(k);
+      pop_k = pop_ptr + PTR_W'(k);
+      queued = nlu_desc_t'(dut.u_desc_fifo.entries[desc_at]);
+      desc_entry_ok[k] = (k >= 32'(desc_count)) || ((queued.layer == LAYER_W'(hand_k))
+          && (queued.tag == ring_tag[hand_k[RING_W-1:0]]));
+      pending_entry_ok[k] = (k >= 32'(pending_count))
+          || (dut.u_pending_fifo.entries[pending_at] == ring_tag[done_k[RING_W-1:0]]);
+      record_entry_ok[k] = (k >= 32'(record_count))
+          || (dut.u_record_fifo.entries[record_at] [RECORD_W-1-:TAG_W+CAUSE_W]
+          == {ring_tag[pop_k[RING_W-1:0]], ring_cause[pop_k[RING_W-1:0]]});
+      held_entry_ok[k] = (k >= 32'((LAYER_W + 1)'(held_tail - held_head)))
+          || (held_layer[held_at] == LAYER_W'(done_k));
+    end
+  end
+
+  assign pointers_ok = (dut.u_desc_fifo.wr_ptr == dut.u_desc_fifo.rd_ptr + LAYER_W'(desc_count))
+      && (dut.u_pending_fifo.wr_ptr == dut.u_pending_fifo.rd_ptr + LAYER_W'(pending_count))
+      && (dut.u_record_fifo.wr_ptr == dut.u_record_fifo.rd_ptr + LAYER_W'(record_count))
+      && ((LAYER_W + 1)'(held_tail - held_head) == (LAYER_W + 1)'(hand_ptr - done_ptr))
+      && (dut.next_layer == LAYER_W'(push_ptr))
+      && (32'(PTR_W'(done_ptr - pop_ptr)) + 32'(PTR_W'(hand_ptr - done_ptr))
+      + 32'(PTR_W'(push_ptr - hand_ptr)) == 32'(PTR_W'(push_ptr - pop_ptr)));
+  assign stalled_ok = (desc_count != '0) && (stalled_desc.layer == LAYER_W'(hand_ptr))
+      && (stalled_desc.tag == ring_tag[hand_ptr[RING_W-1:0]]);
+
+  assert property (@(posedge clk) !rst_n || (desc_entry_ok == '1));
+  assert property (@(posedge clk) !rst_n || (pending_entry_ok == '1));
+  assert property (@(posedge clk) !rst_n || (record_entry_ok == '1));
+  assert property (@(posedge clk) !rst_n || (held_entry_ok == '1));
+  assert property (@(posedge clk) !rst_n || pointers_ok);
+  assert property (@(posedge clk) !rst_n || !stalled || stalled_ok);
+`endif
+
 `ifdef GW_FV_REACH
   // two different descriptors pushed, handed over, completed and popped in order
   logic [TAG_W-1:0] first_tag;

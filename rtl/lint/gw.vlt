@@ -21,16 +21,5 @@ lint_off -rule PROCASSINIT -file "*rtl/chk/*"
 // the nonlinear unit's package holds constants shared by all its units
 lint_off -rule UNUSEDPARAM -file "*rtl/nlu/pkg/gw_nlu_pkg.sv"
 
-// the nonlinear unit's sequencer shares the engine's completion tracker, whose package also
-// holds constants of the engine's walk
-lint_off -rule UNUSEDPARAM -file "*rtl/nlu/seq/../../seq/gw_seq_pkg.sv"
-
-// the nonlinear unit's table cuts fill words in arrival order, so it needs no store address,
-// and read errors reach gw_nlu_seq through the DMA control instead of the fill
-lint_off -rule UNUSEDSIGNAL -file "*/if/gw_fill_if.sv" -match "*'addr'*"
-lint_off -rule UNUSEDSIGNAL -file "*/if/gw_fill_if.sv" -match "*'err'*"
-
-// gw_nlu_seq waits on set_ready and counts retirements by descriptor, so the fill's done pulse
-// and the retired pass are read only by the bound checkers
-lint_off -rule UNUSEDSIGNAL -file "*rtl/nlu/if/gw_nlu_eval_if.sv" -match "*'done'*"
+// gw_nlu_seq counts retirements by descriptor, so the retired pass is read only by the checkers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/nlu/if/gw_nlu_retire_if.sv" -match "*'pass'*"

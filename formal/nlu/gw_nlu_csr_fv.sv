@@ -312,8 +312,7 @@ module gw_nlu_csr_fv
   assume property (@(posedge clk) started || !rst_n);
 
 `ifdef GW_FV_ENTRIES
-  // Every queue entry matches the ring of accepted pushes and every pointer pair its count,
-  // which makes the order properties inductive.
+  // every queue entry matches the ring of accepted pushes and every pointer pair its count
   localparam int RING_W = PTR_W - 1;
   localparam int RECORD_W = TAG_W + CAUSE_W + 2 * STAT_W;
 

@@ -463,9 +463,9 @@ module gw_nlu_csr
   assign err_kept = err_status & ~err_clear;
   assign err_next = err_kept | err_set;
 
-  // A drain can write several ABORTED records, and in a drain that an abort ends they can come
-  // ahead of the failing descriptor's. The log therefore takes the first bus error, or the first
-  // ABORTED record when there is none, since ERR_STATUS was last zero.
+  // a drain can write several ABORTED records, and an abort that ends an error drain can put
+  // them ahead of the failing descriptor's, so the log takes the first bus error, or the first
+  // ABORTED record when there is none, since ERR_STATUS was last zero
   assign bus_error = (desc.done.cause == CAUSE_SLVERR) || (desc.done.cause == CAUSE_DECERR);
   assign err_logged = (err_cause != CAUSE_OK) && (err_kept != '0);
   assign err_log = failure && (!err_logged || (bus_error && (err_cause == CAUSE_ABORT)));

@@ -1,2 +1,3 @@
 gw_ram_sp.sv
 gw_fifo.sv
+gw_ram_rf.sv

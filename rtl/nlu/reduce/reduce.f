@@ -1,0 +1,2 @@
+gw_nlu_reduce_sum.sv
+gw_nlu_reduce.sv

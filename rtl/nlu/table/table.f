@@ -1,0 +1,2 @@
+gw_nlu_table_store.sv
+gw_nlu_table.sv

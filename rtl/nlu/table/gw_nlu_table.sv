@@ -56,6 +56,12 @@ module gw_nlu_table
   logic word_squashed;
   logic word_done;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // input words carry no store address, and an erroneous word fails its descriptor elsewhere
+  logic unused_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_fill = ^{fill.addr, fill.err};
   assign word_squashed = cmd.squash[word_layer];
   assign fill.ready = !word_valid || word_done;
 

@@ -1,0 +1,2 @@
+gw_nlu_table_chk.sv
+gw_nlu_reduce_chk.sv

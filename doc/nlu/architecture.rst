@@ -150,6 +150,63 @@ accepted and rises when the last of its 256 entries is written. The index is
 the input code x (its eight bits as written) for SIGMOID and TANH and the
 distance d for softmax.
 
+Beats and lookups (``gw_nlu_slot_if``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+gw_nlu_table hands each beat to gw_nlu_reduce with a valid and ready
+handshake, together with the command fields that the later stages need. The
+beat carries the 16 input codes, ``lane_valid``, ``row_last``, ``cmd_last``
+and one slot number: the slot of lane 0 for per-lane commands and the row
+slot otherwise. ``group_start`` marks the first beat of a MAX command with
+``group_first``. gw_nlu_reduce lowers ``ready`` only for a beat that waits for
+its table set or its reciprocals, and never for a beat of a squashed layer.
+
+The same interface carries the table lookup. gw_nlu_reduce drives one index
+per lane and the table set, and gw_nlu_table returns the entries in the next
+cycle from its per-lane copies. ``set_ready`` is passed through from the table
+fill.
+
+Datapath pipeline
+~~~~~~~~~~~~~~~~~
+
+Every beat passes the same stages in order, so the beat order on
+``gw_nlu_beat_if`` is the command order. Only the first stage can hold a beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - Cut
+     - gw_nlu_table takes a word and gives its low beat and, when the row
+       reaches it, its high beat in the next cycle.
+   * - Hold
+     - The beat waits for ``set_ready`` of its table set (all but MAX) and
+       for the reciprocals of its slot set (OUT). The slot maxima and the
+       reciprocals are read, and a group start clears its set's flags.
+   * - Slot
+     - The maxima are forwarded from the two writes that the read missed.
+       MAX beats write the new maxima. Other beats form the table index, the
+       code x for ELEM and d = max − x for SUM and OUT.
+   * - Lookup
+     - The table copies are read.
+   * - Out
+     - The beat goes to gw_nlu_out, with its entries, or with no valid lane
+       for the last beat of a MAX or SUM command.
+   * - Tree
+     - SUM beats only, four stages. A per-row beat adds its valid lanes in a
+       tree, one level per stage. A per-lane beat passes its lanes unchanged.
+   * - Accumulate
+     - Read, low half, high half and write stages on the sum banks. The 55-bit
+       addition is split at bit 28, and each half takes the result of the beat
+       ahead by forwarding, so a slot can be hit on every cycle and the sum
+       stays exact.
+
+After the write of the last SUM beat of a command with ``group_last``, the
+stream reads the sums of slots 0 to ``group_slots`` − 1 of the set through a
+four-entry queue, on cycles when the sum bank is not read by a SUM beat.
+
 Reciprocals (``gw_nlu_recip_if``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -213,9 +270,30 @@ Stores
      - One 1R1W register file per lane, each holding both sets, because
        sixteen 256-way read multiplexers of 37 bits in flops would cost more
        than the copies.
-   * - Vector slots
-     - 2 × 512 slots of maximum and sum
-     - One 1R1W register file per lane, slot j in bank j mod 16.
+   * - Slot maxima
+     - 2 × 512 × 8 bits
+     - Flops, in 16 banks of 64 with slot j in bank j mod 16. A bank of
+       512 bits would fill an eighth of the smallest register-file macro.
+   * - Slot sums
+     - 2 × 512 × 55 bits
+     - One 1R1W register file per bank, slot j in bank j mod 16.
+   * - Normalizations and reciprocals
+     - 2 × 512 × 32 bits
+     - One 1R1W register file per bank, slot j in bank j mod 16.
+   * - Slot flags
+     - 2 × 512 × 2 bits
+     - Flops, because a group start clears a whole set in one cycle.
    * - Output buffer
      - 8 slots × 64 words × 32 bytes
      - One single-port RAM per slot behind gw_ram_sp.
+
+The maximum, the sum and the reciprocal of a slot are kept in separate stores
+because each has its own writer: MAX beats at the slot stage, SUM beats after
+the adder tree, and the reciprocal results. Register files are instances of
+``gw_ram_rf``, whose read data is valid in the cycle after the read. A read of
+the word written in the same cycle returns the old word, and the datapath
+forwards around it. With ``GW_ASAP7_MACROS`` defined, arrays of at least
+1,024 bits map onto the ``fakeregfile_128x64``, ``fakeregfile_64x64`` or
+``fakeregfile_32x46`` macro that covers them in the least area: four
+128 × 64 macros per table copy, one 64 × 64 per sum bank and two 32 × 46 per
+reciprocal bank. Smaller arrays stay in flops.

@@ -7,6 +7,8 @@ module tb_nlu_datapath;
   localparam longint SUM_MASK = (64'd1 << SUM_W) - 1;
   localparam int RESULT_LATENCY_MAX = 40;
   localparam int TIMEOUT = 100000;
+  localparam int MODEL_TABLES = 8;
+  localparam int POINTWISE_TABLES = 4;
 
   class Command;
     nlu_cmd_t cmd;
@@ -170,13 +172,25 @@ module tb_nlu_datapath;
     return $urandom_range(1, wide_max);
   endfunction
 
+  // half the descriptors use a table of the model, the others random entries
+  logic [ENTRY_W-1:0] model_tables[MODEL_TABLES*TABLE_ENTRIES];
+
   function automatic Descriptor new_descriptor(bit softmax);
     Descriptor d = new();
+    int pick = softmax ? $urandom_range(
+        POINTWISE_TABLES, MODEL_TABLES - 1
+    ) : $urandom_range(
+        0, POINTWISE_TABLES - 1
+    );
+    bit from_model = chance(50);
     d.index = descs.size();
     d.layer = LAYER_W'(d.index);
     d.softmax = softmax;
     d.tset = 1'(d.index);
-    foreach (d.entries[i]) d.entries[i] = random_entry();
+    foreach (d.entries[i]) begin
+      d.entries[i] = from_model ? longint'(model_tables[pick*TABLE_ENTRIES+i]) : random_entry();
+    end
+    if (from_model) coverage["model_table"]++;
     descs.push_back(d);
     return d;
   endfunction
@@ -735,10 +749,16 @@ module tb_nlu_datapath;
         "max_hit_next",
         "squash",
         "flush",
-        "sums"
+        "sums",
+        "model_table"
     };
     int seed;
+    string tables;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("tables=%s", tables)) $fatal(1, "FAIL: no +tables file");
+    $readmemh(tables, model_tables);
+    if ($isunknown(model_tables[MODEL_TABLES*TABLE_ENTRIES-1]))
+      $fatal(1, "FAIL: short tables file");
     process::self().srandom(seed);
 
     cmd_bus.valid = 1'b0;

@@ -17,6 +17,6 @@ unit-nlu-datapath:
 	  $(NLU_DP_SRC)/tb_nlu_datapath.sv > $(NLU_DP_BUILD)/build.log 2>&1 \
 	  || (tail -40 $(NLU_DP_BUILD)/build.log; exit 1)
 	set -e; for seed in $(NLU_DP_SEEDS); do \
-	  $(NLU_DP_BUILD)/obj/Vtb_nlu_datapath +seed=$$seed 2>&1 | tee $(NLU_DP_BUILD)/seed$$seed.log; \
+	  $(NLU_DP_BUILD)/obj/Vtb_nlu_datapath +seed=$$seed +tables=$(NLU_DP_SRC)/tables.hex 2>&1 | tee $(NLU_DP_BUILD)/seed$$seed.log; \
 	  grep -q '^PASS' $(NLU_DP_BUILD)/seed$$seed.log; \
 	done

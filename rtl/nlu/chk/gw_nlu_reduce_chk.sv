@@ -26,10 +26,10 @@ module gw_nlu_reduce_chk
     input logic s2_valid,
     input logic s3_valid,
     input logic s3_out,
-    input logic mw_valid,
-    input logic mw_set,
-    input logic mw2_valid,
-    input logic mw2_set,
+    input logic max_write_valid,
+    input logic max_write_set,
+    input logic max_applied_valid,
+    input logic max_applied_set,
     input logic [SUM_STAGES-1:0] sum_stage_valid,
     input logic [SUM_STAGES-1:0] sum_stage_set,
     input logic stream_active,
@@ -81,8 +81,8 @@ module gw_nlu_reduce_chk
   // a group start finds no write of its set in flight and its reciprocals spent
   assert property (s0_start |-> slot_pass == PASS_MAX);
   assert property (s0_start |-> !(s1_max && s1_sset == slot_sset));
-  assert property (s0_start |-> !(mw_valid && mw_set == slot_sset));
-  assert property (s0_start |-> !(mw2_valid && mw2_set == slot_sset));
+  assert property (s0_start |-> !(max_write_valid && max_write_set == slot_sset));
+  assert property (s0_start |-> !(max_applied_valid && max_applied_set == slot_sset));
   for (genvar stage = 0; stage < SUM_STAGES; stage++) begin : g_sum_stage
     assert property (s0_start |-> !(sum_stage_valid[stage] && sum_stage_set[stage] == slot_sset));
   end
@@ -180,16 +180,16 @@ bind gw_nlu_reduce gw_nlu_reduce_chk #(
     .s2_valid(s2_valid),
     .s3_valid(s3_valid),
     .s3_out(s3_valid && (s3_lanes_out || s3_info.cmd_last)),
-    .mw_valid(|mw_en),
-    .mw_set(mw_addr[$bits(mw_addr)-1]),
-    .mw2_valid(|mw2_en),
-    .mw2_set(mw2_addr[$bits(mw2_addr)-1]),
+    .max_write_valid(|max_write_en),
+    .max_write_set(max_write_addr[$bits(max_write_addr)-1]),
+    .max_applied_valid(|max_applied_en),
+    .max_applied_set(max_applied_addr[$bits(max_applied_addr)-1]),
     .sum_stage_valid({
       s3_valid && s3_info.pass == PASS_SUM,
       u_sum.tree_valid,
-      u_sum.a_valid,
-      u_sum.b_valid,
-      u_sum.w_valid
+      u_sum.low_valid,
+      u_sum.high_valid,
+      u_sum.write_valid
     }),
     .sum_stage_set({
       s3_info.sset,
@@ -198,13 +198,13 @@ bind gw_nlu_reduce gw_nlu_reduce_chk #(
       u_sum.tree_info[2].set,
       u_sum.tree_info[1].set,
       u_sum.tree_info[0].set,
-      u_sum.a_set,
-      u_sum.b_set,
-      u_sum.w_set
+      u_sum.low_set,
+      u_sum.high_set,
+      u_sum.write_set
     }),
     .stream_active(u_sum.stream_active),
     .stream_set(u_sum.stream_set),
-    .stream_start(u_sum.w_valid && u_sum.w_stream),
+    .stream_start(u_sum.write_valid && u_sum.write_stream),
     .stream_push(u_sum.stream_read_valid),
     .stream_room(u_sum.stream_in_ready),
     .beat_valid(beat.valid),

@@ -113,12 +113,12 @@ module gw_nlu_reduce
   // maximum and reciprocal stores, slot j in bank j mod 16
   logic [BANKS-1:0][ACT_W-1:0] max_rdata;
   logic [BANKS-1:0][RECIP_ENTRY_W-1:0] recip_rdata;
-  logic [BANKS-1:0] mw_en;
-  logic [BANK_AW-1:0] mw_addr;
-  logic [BANKS-1:0][ACT_W-1:0] mw_data;
-  logic [BANKS-1:0] mw2_en;
-  logic [BANK_AW-1:0] mw2_addr;
-  logic [BANKS-1:0][ACT_W-1:0] mw2_data;
+  logic [BANKS-1:0] max_write_en;
+  logic [BANK_AW-1:0] max_write_addr;
+  logic [BANKS-1:0][ACT_W-1:0] max_write_data;
+  logic [BANKS-1:0] max_applied_en;
+  logic [BANK_AW-1:0] max_applied_addr;
+  logic [BANKS-1:0][ACT_W-1:0] max_applied_data;
   logic [BANKS-1:0] recip_we;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -130,9 +130,9 @@ module gw_nlu_reduce
         .re(s0_reads_max),
         .raddr(bank_addr(slot.sset, slot.slot[SLOT_W-1:LANE_IDX_W])),
         .rdata(max_rdata[bank]),
-        .we(mw_en[bank]),
-        .waddr(mw_addr),
-        .wdata(mw_data[bank])
+        .we(max_write_en[bank]),
+        .waddr(max_write_addr),
+        .wdata(max_write_data[bank])
     );
 
     assign recip_we[bank] = recip.res_valid && (recip.res_slot[LANE_IDX_W-1:0] == LANE_IDX_W'(bank));
@@ -184,10 +184,10 @@ module gw_nlu_reduce
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (mw_en[bank] && (mw_addr == s1_addr)) begin
-        s1_old[bank] = mw_data[bank];
-      end else if (mw2_en[bank] && (mw2_addr == s1_addr)) begin
-        s1_old[bank] = mw2_data[bank];
+      if (max_write_en[bank] && (max_write_addr == s1_addr)) begin
+        s1_old[bank] = max_write_data[bank];
+      end else if (max_applied_en[bank] && (max_applied_addr == s1_addr)) begin
+        s1_old[bank] = max_applied_data[bank];
       end else if (s1_written[bank]) begin
         s1_old[bank] = max_rdata[bank];
       end else begin
@@ -219,19 +219,19 @@ module gw_nlu_reduce
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.flush) begin
-      mw_en  <= '0;
-      mw2_en <= '0;
+      max_write_en   <= '0;
+      max_applied_en <= '0;
     end else begin
-      mw_en  <= s1_max_en;
-      mw2_en <= mw_en;
+      max_write_en   <= s1_max_en;
+      max_applied_en <= max_write_en;
     end
   end
 
   always_ff @(posedge clk) begin
-    mw_addr  <= s1_addr;
-    mw_data  <= s1_max_data;
-    mw2_addr <= mw_addr;
-    mw2_data <= mw_data;
+    max_write_addr   <= s1_addr;
+    max_write_data   <= s1_max_data;
+    max_applied_addr <= max_write_addr;
+    max_applied_data <= max_write_data;
   end
 
   // flags follow the store writes, and a group start clears its set
@@ -240,8 +240,10 @@ module gw_nlu_reduce
       max_written <= '0;
     end else begin
       for (int bank = 0; bank < BANKS; bank++) begin
-        if (mw_en[bank]) begin
-          max_written[mw_addr[BANK_AW-1]][{mw_addr[ROW_AW-1:0], LANE_IDX_W'(bank)}] <= 1'b1;
+        if (max_write_en[bank]) begin
+          max_written[max_write_addr[BANK_AW-1]][{
+            max_write_addr[ROW_AW-1:0], LANE_IDX_W'(bank)
+          }] <= 1'b1;
         end
       end
       if (s0_start) begin

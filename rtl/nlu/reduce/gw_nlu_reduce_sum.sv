@@ -88,24 +88,24 @@ module gw_nlu_reduce_sum
   end
 
   // read stage: one slot per lane, or the row slot in its own bank
-  logic r_valid;
-  info_t r_info;
-  logic [BANKS-1:0] r_en;
-  logic [BANK_AW-1:0] r_addr;
-  logic [BANKS-1:0][INC_W-1:0] r_inc;
+  logic read_valid;
+  info_t read_info;
+  logic [BANKS-1:0] read_en;
+  logic [BANK_AW-1:0] read_addr;
+  logic [BANKS-1:0][INC_W-1:0] read_inc;
 
-  assign r_valid = tree_valid[TREE_LEVELS];
-  assign r_info  = tree_info[TREE_LEVELS];
-  assign r_addr  = {r_info.set, r_info.slot[SLOT_W-1:LANE_IDX_W]};
+  assign read_valid = tree_valid[TREE_LEVELS];
+  assign read_info  = tree_info[TREE_LEVELS];
+  assign read_addr  = {read_info.set, read_info.slot[SLOT_W-1:LANE_IDX_W]};
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (r_info.per_lane) begin
-        r_en[bank]  = r_valid && r_info.lane_valid[bank];
-        r_inc[bank] = tree_value[TREE_LEVELS][bank];
+      if (read_info.per_lane) begin
+        read_en[bank]  = read_valid && read_info.lane_valid[bank];
+        read_inc[bank] = tree_value[TREE_LEVELS][bank];
       end else begin
-        r_en[bank]  = r_valid && (r_info.slot[LANE_IDX_W-1:0] == LANE_IDX_W'(bank));
-        r_inc[bank] = tree_value[TREE_LEVELS][0];
+        read_en[bank]  = read_valid && (read_info.slot[LANE_IDX_W-1:0] == LANE_IDX_W'(bank));
+        read_inc[bank] = tree_value[TREE_LEVELS][0];
       end
     end
   end
@@ -115,18 +115,18 @@ module gw_nlu_reduce_sum
   logic [BANKS-1:0] store_re;
   logic [BANKS-1:0][BANK_AW-1:0] store_raddr;
   logic [BANKS-1:0][SUM_W-1:0] store_rdata;
-  logic [BANKS-1:0] w_en;
-  logic [BANK_AW-1:0] w_addr;
-  logic [BANKS-1:0][SUM_W-1:0] w_data;
+  logic [BANKS-1:0] write_en;
+  logic [BANK_AW-1:0] write_addr;
+  logic [BANKS-1:0][SUM_W-1:0] write_data;
   logic stream_issue;
   logic [SLOT_W-1:0] stream_slot;
   logic stream_set;
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      store_re[bank] = r_en[bank] ||
+      store_re[bank] = read_en[bank] ||
           (stream_issue && (stream_slot[LANE_IDX_W-1:0] == LANE_IDX_W'(bank)));
-      store_raddr[bank] = r_en[bank] ? r_addr : {stream_set, stream_slot[SLOT_W-1:LANE_IDX_W]};
+      store_raddr[bank] = read_en[bank] ? read_addr : {stream_set, stream_slot[SLOT_W-1:LANE_IDX_W]};
     end
   end
 
@@ -139,147 +139,148 @@ module gw_nlu_reduce_sum
         .re(store_re[bank]),
         .raddr(store_raddr[bank]),
         .rdata(store_rdata[bank]),
-        .we(w_en[bank]),
-        .waddr(w_addr),
-        .wdata(w_data[bank])
+        .we(write_en[bank]),
+        .waddr(write_addr),
+        .wdata(write_data[bank])
     );
   end
 
   // accumulate, low half: the sum add is split so that each half closes its loop in one cycle
-  logic a_valid;
-  logic a_stream;
-  logic a_set;
-  logic [SLOT_W:0] a_group_slots;
-  logic [BANKS-1:0] a_en;
-  logic [BANK_AW-1:0] a_addr;
-  logic [BANKS-1:0][INC_W-1:0] a_inc;
-  logic [BANKS-1:0] a_written;
-  logic b_valid;
-  logic b_stream;
-  logic b_set;
-  logic [SLOT_W:0] b_group_slots;
-  logic [BANKS-1:0] b_en;
-  logic [BANK_AW-1:0] b_addr;
-  logic [BANKS-1:0][LOW_W:0] b_low;
-  logic [BANKS-1:0][HIGH_W-1:0] b_high_old;
-  logic [BANKS-1:0] b_high_prev;
-  logic [BANKS-1:0][HIGH_W-1:0] b_high_inc;
-  logic w_valid;
-  logic w_stream;
-  logic w_set;
-  logic [SLOT_W:0] w_group_slots;
-  logic [BANKS-1:0] w2_en;
-  logic [BANK_AW-1:0] w2_addr;
-  logic [BANKS-1:0][SUM_W-1:0] w2_data;
+  logic low_valid;
+  logic low_stream;
+  logic low_set;
+  logic [SLOT_W:0] low_group_slots;
+  logic [BANKS-1:0] low_en;
+  logic [BANK_AW-1:0] low_addr;
+  logic [BANKS-1:0][INC_W-1:0] low_inc;
+  logic [BANKS-1:0] low_written;
+  logic high_valid;
+  logic high_stream;
+  logic high_set;
+  logic [SLOT_W:0] high_group_slots;
+  logic [BANKS-1:0] high_en;
+  logic [BANK_AW-1:0] high_addr;
+  logic [BANKS-1:0][LOW_W:0] high_low_sum;
+  logic [BANKS-1:0][HIGH_W-1:0] high_old_word;
+  logic [BANKS-1:0] high_from_write;
+  logic [BANKS-1:0][HIGH_W-1:0] high_inc;
+  logic write_valid;
+  logic write_stream;
+  logic write_set;
+  logic [SLOT_W:0] write_group_slots;
+  logic [BANKS-1:0] written_en;
+  logic [BANK_AW-1:0] written_addr;
+  logic [BANKS-1:0][SUM_W-1:0] written_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      a_valid <= 1'b0;
-      a_en <= '0;
+      low_valid <= 1'b0;
+      low_en <= '0;
     end else begin
-      a_valid <= r_valid;
-      a_en <= r_en;
+      low_valid <= read_valid;
+      low_en <= read_en;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (r_valid) begin
-      a_stream <= r_info.stream;
-      a_set <= r_info.set;
-      a_group_slots <= r_info.group_slots;
-      a_addr <= r_addr;
-      a_inc <= r_inc;
+    if (read_valid) begin
+      low_stream <= read_info.stream;
+      low_set <= read_info.set;
+      low_group_slots <= read_info.group_slots;
+      low_addr <= read_addr;
+      low_inc <= read_inc;
       for (int bank = 0; bank < BANKS; bank++) begin
-        a_written[bank] <= sum_written[r_info.set][{
-          r_info.slot[SLOT_W-1:LANE_IDX_W], LANE_IDX_W'(bank)
+        low_written[bank] <= sum_written[read_info.set][{
+          read_info.slot[SLOT_W-1:LANE_IDX_W], LANE_IDX_W'(bank)
         }];
       end
     end
   end
 
   // the read misses the writes of the three beats ahead, so their results are forwarded
-  logic [BANKS-1:0][LOW_W-1:0] a_low_old;
-  logic [BANKS-1:0][HIGH_W-1:0] a_high_old;
-  logic [BANKS-1:0] a_hit_b;
+  logic [BANKS-1:0][LOW_W-1:0] low_old;
+  logic [BANKS-1:0][HIGH_W-1:0] low_high_old;
+  logic [BANKS-1:0] low_hit_ahead;
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       logic [SUM_W-1:0] visible;
-      if (w_en[bank] && (w_addr == a_addr)) begin
-        visible = w_data[bank];
-      end else if (w2_en[bank] && (w2_addr == a_addr)) begin
-        visible = w2_data[bank];
-      end else if (a_written[bank]) begin
+      if (write_en[bank] && (write_addr == low_addr)) begin
+        visible = write_data[bank];
+      end else if (written_en[bank] && (written_addr == low_addr)) begin
+        visible = written_data[bank];
+      end else if (low_written[bank]) begin
         visible = store_rdata[bank];
       end else begin
         visible = '0;
       end
-      a_hit_b[bank] = b_en[bank] && (b_addr == a_addr);
-      a_low_old[bank] = a_hit_b[bank] ? b_low[bank][LOW_W-1:0] : visible[LOW_W-1:0];
-      a_high_old[bank] = visible[SUM_W-1:LOW_W];
+      low_hit_ahead[bank] = high_en[bank] && (high_addr == low_addr);
+      low_old[bank] = low_hit_ahead[bank] ? high_low_sum[bank][LOW_W-1:0] : visible[LOW_W-1:0];
+      low_high_old[bank] = visible[SUM_W-1:LOW_W];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      b_valid <= 1'b0;
-      b_en <= '0;
+      high_valid <= 1'b0;
+      high_en <= '0;
     end else begin
-      b_valid <= a_valid;
-      b_en <= a_en;
+      high_valid <= low_valid;
+      high_en <= low_en;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (a_valid) begin
-      b_stream <= a_stream;
-      b_set <= a_set;
-      b_group_slots <= a_group_slots;
-      b_addr <= a_addr;
+    if (low_valid) begin
+      high_stream <= low_stream;
+      high_set <= low_set;
+      high_group_slots <= low_group_slots;
+      high_addr <= low_addr;
       for (int bank = 0; bank < BANKS; bank++) begin
-        b_low[bank] <= {1'b0, a_low_old[bank]} + {1'b0, a_inc[bank][LOW_W-1:0]};
-        b_high_old[bank] <= a_high_old[bank];
-        b_high_prev[bank] <= a_hit_b[bank];
-        b_high_inc[bank] <= HIGH_W'(a_inc[bank][INC_W-1:LOW_W]);
+        high_low_sum[bank] <= {1'b0, low_old[bank]} + {1'b0, low_inc[bank][LOW_W-1:0]};
+        high_old_word[bank] <= low_high_old[bank];
+        high_from_write[bank] <= low_hit_ahead[bank];
+        high_inc[bank] <= HIGH_W'(low_inc[bank][INC_W-1:LOW_W]);
       end
     end
   end
 
   // accumulate, high half: the beat ahead is now in the write stage
-  logic [BANKS-1:0][SUM_W-1:0] b_sum;
+  logic [BANKS-1:0][SUM_W-1:0] high_sum;
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       logic [HIGH_W-1:0] high_old;
-      high_old = b_high_prev[bank] ? w_data[bank][SUM_W-1:LOW_W] : b_high_old[bank];
-      b_sum[bank] = {
-        high_old + b_high_inc[bank] + HIGH_W'(b_low[bank][LOW_W]), b_low[bank][LOW_W-1:0]
+      high_old = high_from_write[bank] ? write_data[bank][SUM_W-1:LOW_W] : high_old_word[bank];
+      high_sum[bank] = {
+        high_old + high_inc[bank] + HIGH_W'(high_low_sum[bank][LOW_W]),
+        high_low_sum[bank][LOW_W-1:0]
       };
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      w_valid <= 1'b0;
-      w_en <= '0;
-      w2_en <= '0;
+      write_valid <= 1'b0;
+      write_en <= '0;
+      written_en <= '0;
     end else begin
-      w_valid <= b_valid;
-      w_en <= b_en;
-      w2_en <= w_en;
+      write_valid <= high_valid;
+      write_en <= high_en;
+      written_en <= write_en;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (b_valid) begin
-      w_stream <= b_stream;
-      w_set <= b_set;
-      w_group_slots <= b_group_slots;
-      w_addr <= b_addr;
-      w_data <= b_sum;
+    if (high_valid) begin
+      write_stream <= high_stream;
+      write_set <= high_set;
+      write_group_slots <= high_group_slots;
+      write_addr <= high_addr;
+      write_data <= high_sum;
     end
-    w2_addr <= w_addr;
-    w2_data <= w_data;
+    written_addr <= write_addr;
+    written_data <= write_data;
   end
 
   always_ff @(posedge clk) begin
@@ -287,8 +288,8 @@ module gw_nlu_reduce_sum
       sum_written <= '0;
     end else begin
       for (int bank = 0; bank < BANKS; bank++) begin
-        if (w_en[bank]) begin
-          sum_written[w_addr[BANK_AW-1]][{w_addr[ROW_AW-1:0], LANE_IDX_W'(bank)}] <= 1'b1;
+        if (write_en[bank]) begin
+          sum_written[write_addr[BANK_AW-1]][{write_addr[ROW_AW-1:0], LANE_IDX_W'(bank)}] <= 1'b1;
         end
       end
       if (start) begin
@@ -315,7 +316,7 @@ module gw_nlu_reduce_sum
   logic stream_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign stream_port_free = !r_en[stream_slot[LANE_IDX_W-1:0]];
+  assign stream_port_free = !read_en[stream_slot[LANE_IDX_W-1:0]];
   assign stream_issue = stream_active && stream_port_free &&
       (32'(stream_count) + 32'(stream_read_valid) < STREAM_DEPTH);
 
@@ -323,7 +324,7 @@ module gw_nlu_reduce_sum
     if (!rst_n || flush) begin
       stream_active <= 1'b0;
       stream_slot   <= '0;
-    end else if (w_valid && w_stream) begin
+    end else if (write_valid && write_stream) begin
       stream_active <= 1'b1;
       stream_slot   <= '0;
     end else if (stream_issue) begin
@@ -333,9 +334,9 @@ module gw_nlu_reduce_sum
   end
 
   always_ff @(posedge clk) begin
-    if (w_valid && w_stream) begin
-      stream_set <= w_set;
-      stream_last_slot <= SLOT_W'(w_group_slots - 1'b1);
+    if (write_valid && write_stream) begin
+      stream_set <= write_set;
+      stream_last_slot <= SLOT_W'(write_group_slots - 1'b1);
     end
   end
 

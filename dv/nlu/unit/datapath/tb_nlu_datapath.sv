@@ -628,9 +628,9 @@ module tb_nlu_datapath;
         end
       end
       if (fill.valid && !fill.ready) coverage["fill_backpressure"]++;
-      if (|u_reduce.u_sum.a_hit_b) coverage["sum_hit_next"]++;
+      if (|u_reduce.u_sum.low_hit_ahead) coverage["sum_hit_next"]++;
       if (u_reduce.s1_valid && u_reduce.s1_info.pass == PASS_MAX &&
-          (|(u_reduce.mw_en & {NLU_LANES{u_reduce.mw_addr == u_reduce.s1_addr}}))) begin
+          (|(u_reduce.max_write_en & {NLU_LANES{u_reduce.max_write_addr == u_reduce.s1_addr}}))) begin
         coverage["max_hit_next"]++;
       end
     end

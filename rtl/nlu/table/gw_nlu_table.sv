@@ -107,7 +107,7 @@ module gw_nlu_table
   assign word_done = word_valid && (word_squashed || (beat_take && beat_word_last));
   assign head_pop  = head_valid && (head_squashed || (beat_take && beat_word_last && word_req_end));
 
-  // word register
+  // a word stays for its high beat
   always_ff @(posedge clk) begin
     if (!rst_n || cmd.flush) begin
       word_valid <= 1'b0;

@@ -536,26 +536,21 @@ CANCELLED.
 Writing ``CTRL.ABORT`` while any descriptor is pending issues no new burst,
 drains in the same way, and then ends every descriptor not yet completed:
 those that had left the queue with an ABORTED record and those still in it
-with a CANCELLED record. ``ERR_STATUS.ABORT`` is set. An abort while nothing
-is pending does nothing. An abort that meets an error drain ends it as an
-abort drain, in which the failing descriptor keeps its error cause and the
-descriptors before it that had not completed are ABORTED.
+with a CANCELLED record. ``ERR_STATUS.ABORT`` is set when the write takes
+effect. An abort while nothing is pending, which includes a write in the cycle
+in which the last pending descriptor gets its record, does nothing. An abort
+that meets an error drain ends it as an abort drain, in which the failing
+descriptor keeps its error cause and the descriptors before it that had not
+completed are ABORTED.
 
 Every record with the cause SLVERR, DECERR or ABORTED sets the matching bit
 of ``ERR_STATUS`` and ``IRQ_STATUS.ERROR``, so an abort that meets an error
 drain leaves two bits set. ``ERR_DESC`` and ``ERR_ADDR`` log the failing
 descriptor of an error drain, with the address of one of its failing bursts,
-and in a drain without a bus error the first descriptor that the abort
-ended. They are written with that descriptor's record.
-those that had started with an ABORTED record and those that had not with a
-CANCELLED record. ``ERR_STATUS.ABORT`` is set when the write takes effect.
-An abort while nothing is pending, which includes a write in the cycle in
-which the last pending descriptor gets its record, does nothing. An abort that
-meets an error drain ends it as an abort drain, with the earliest failing
-descriptor keeping its error cause. ``ERR_DESC`` and ``ERR_ADDR`` then log
-that descriptor, even when descriptors ahead of it got ABORTED records. In a
-drain with no SLVERR or DECERR they log the first ABORTED record, and when
-every record of the drain is CANCELLED they stay zero.
+even when descriptors ahead of it got ABORTED records. In a drain without a
+bus error they log the first ABORTED record, and when every record of the
+drain is CANCELLED they stay zero. They are written with the logged
+descriptor's record.
 
 Outputs already written by a descriptor that does not complete OK are
 unspecified, and so is its saturation count. A CANCELLED record has a

@@ -5,11 +5,11 @@ JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
 # CI runs the checks side by side, at most CI_JOBS recipes at once. The top-level cases of
-# make test run once, in the coverage build, which gives their results and the coverage
-# together, so CI takes only the other parts of test from CI_TEST.
+# make test and of the nonlinear unit's nlu-test run once, in the coverage builds, which give
+# their results and the coverage together, so CI takes only the other parts of test from CI_TEST.
 CI_JOBS ?= 4
-CI_TEST := unit model-test reduced-test
-CI_CHECKS := mutants coverage formal $(CI_TEST) lint elab
+CI_TEST := unit model-test reduced-test nlu-model-test nlu-bound
+CI_CHECKS := mutants coverage nlu-coverage formal $(CI_TEST) lint elab
 
 RTL_F := rtl/gw.f
 CHK_F := rtl/chk/chk.f
@@ -53,7 +53,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 	yosys -q -l $(BUILD)/elab/nlu_elab.log -c syn/elab_nlu.tcl
 
-test: unit model-test top-test reduced-test
+test: unit model-test top-test reduced-test nlu-model-test nlu-bound nlu-test
 
 unit: $(UNIT_TESTS)
 

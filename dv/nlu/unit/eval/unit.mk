@@ -13,8 +13,8 @@ NLU_EVAL_SOURCES := \
 	$(ROOT)/rtl/nlu/chk/gw_nlu_eval_chk.sv \
 	$(NLU_EVAL_SRC)/tb_nlu_eval.sv
 
-UNIT_TESTS += unit-nlu-eval
-
+# make nlu-bound runs this test as its last part, so it stays out of UNIT_TESTS to keep CI
+# from building it twice in one folder
 .PHONY: unit-nlu-eval
 
 # expected values from the model's stage functions, regenerated when the model changes

@@ -244,3 +244,74 @@ the known issues of the README.
        10 and the ``err_*`` cases. ``push_after_abort`` pushes two layers
        after an abort in a write burst and compares their output byte for
        byte.
+
+Nonlinear unit
+--------------
+
+Rows N1 to N5 come from the review of the nonlinear unit's plan before its
+design. Their tests are case files in ``dv/nlu/tests/cases`` run by
+``make nlu-test``, the ``nlu_perf_*`` cases of ``make nlu-perf``, and the
+stage checks of ``make nlu-bound``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 26 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - N1
+     - SOFTMAX_C on a dense planar 56×56×64 tensor walked one row of every
+       channel at a time, 64 separate reads of 56 bytes per row, so only
+       about 64 beats were in flight against a 300-cycle latency and a read
+       beat took about 2.7 cycles. SOFTMAX_S on a row-interleaved tensor and
+       channel-first walks of SIGMOID and TANH had the same fault.
+     - high
+     - Every walk follows address order. SOFTMAX_C works on bands of whole
+       rows with up to 512 pixel slots, SOFTMAX_S on groups of up to 512
+       channels, and a dense range is one run.
+     - ``perf_planar`` and ``perf_interleaved`` (``make nlu-test``), and the
+       ``nlu_perf_*`` cases of ``make nlu-perf``, which run every function
+       in both layouts at 8-bit and 16-bit output on 56×56×64 tensors.
+   * - N2
+     - The last write bursts of a TANH descriptor were still to be issued
+       when the next descriptor's first read got DECERR. Stopping all new
+       bursts at the error would hang the earlier descriptor, complete it
+       with missing rows, or fail it for an error it never had.
+     - high
+     - An error fails the descriptor that issued the burst. Earlier
+       descriptors run to completion, later ones are cancelled, and the
+       earliest failing descriptor is logged. An abort ends every descriptor
+       not completed.
+     - ``error_behind_reads_slverr``, ``error_behind_reads_decerr`` and
+       ``abort_two_running``.
+   * - N3
+     - A SIGMOID descriptor that reads the output of the TANH before it must
+       wait for that output's write responses, so the read channel idles for
+       a write-response latency and a read latency, about 350 cycles, against
+       the 64-cycle gap goal.
+     - medium
+     - The gap goal applies to independent descriptors. The specification
+       states the longer gap of a dependent pair.
+     - ``dependent_gap`` and ``chain_reads_output`` check that a reader
+       waits for its producer's last write response, and
+       ``nlu_perf_dependent`` (``make nlu-perf``) reports the gap.
+   * - N4
+     - A softmax over channels of a 1×1×1,000 classifier output with
+       contiguous channels ran one 1-byte row per word, one element per
+       cycle, with a read-modify-write of one slot every cycle.
+     - low
+     - A SOFTMAX_C descriptor on a 1×1 map with contiguous input and output
+       channels runs as one linear vector on the SOFTMAX_S path.
+     - ``classifier`` at 8-bit and 16-bit output.
+   * - N5
+     - The exponential needs about 36 bits of accuracy, so a polynomial on
+       its 36-bit argument could not be enumerated to prove the bound.
+     - medium
+     - e^−u is a product of five factors from tables indexed by chunks of
+       the argument, joined by multiplies that each round once, so each
+       table is enumerated and each multiply is a single rounding.
+     - ``make nlu-bound``, which enumerates every table entry and every
+       reciprocal mantissa and runs the evaluator's RTL against the model.

@@ -577,12 +577,35 @@ class Completion:
     causes: tuple = ()
 
 
-class Unit:
-    """Push checks, queue and in-order effect of accepted descriptors."""
+def fill_values(addresses):
+    """Stand-in content of bytes that nothing gave a value, a hash of the address."""
+    mixed = (np.asarray(addresses, dtype=np.uint64) * np.uint64(0x9E37_79B1)) & np.uint64(0xFFFF_FFFF)
+    return ((mixed >> np.uint64(24)) ^ (mixed >> np.uint64(8))).astype(np.uint8)
 
-    def __init__(self, memory, open_inputs=False):
+
+def inside_spans(addresses, spans):
+    """Whether each address lies in one of the closed ranges."""
+    merged = merge_spans(spans)
+    if not merged:
+        return np.zeros(np.shape(addresses), dtype=bool)
+    lows = np.array([low for low, _ in merged], dtype=np.int64)
+    highs = np.array([high for _, high in merged], dtype=np.int64)
+    index = np.searchsorted(lows, addresses, side="right") - 1
+    return (index >= 0) & (addresses <= highs[np.maximum(index, 0)])
+
+
+class Unit:
+    """Push checks, queue and in-order effect of accepted descriptors.
+
+    With an initial image, input bytes that no line gave and no descriptor can have written
+    get stand-in values in both the memory and the image, so that a descriptor which reads
+    the output of a refused one still has exact expectations.
+    """
+
+    def __init__(self, memory, open_inputs=False, initial=None):
         self.memory = memory
         self.open_inputs = open_inputs
+        self.initial = initial
         self.pending = []
         self.records = []
         self.err_status = 0
@@ -624,7 +647,18 @@ class Unit:
         self.memory.forget(output_addresses(desc))
         self.open_spans.extend(output_spans(desc))
 
+    def fill_unwritten(self, desc):
+        addresses = np.unique(input_addresses(desc).ravel())
+        addresses = addresses[~self.memory.known(addresses)]
+        addresses = addresses[~inside_spans(addresses, self.open_spans)]
+        if addresses.size:
+            values = fill_values(addresses)
+            self.memory.scatter(addresses, values)
+            self.initial.scatter(addresses, values)
+
     def complete(self, desc):
+        if self.initial is not None:
+            self.fill_unwritten(desc)
         try:
             tensor = read_input(desc, self.memory)
         except KeyError:
@@ -677,13 +711,51 @@ class Unit:
         Each completion holds the OK outcome, which the descriptor has when it completes
         before the abort; its output is open afterwards either way.
         """
-        kept = len(self.written)
-        completions = [self.complete(desc) for desc in self.pending]
+        completions = self.abort_ahead(self.pending)
         self.pending = []
+        self.finish(completions)
+        return completions
+
+    def run_abort_after_error(self, errors):
+        """Records of an abort that takes effect during the error drain of a pending descriptor.
+
+        The descriptors ahead of the failing one hold their OK outcome, as in run_abort. The
+        failing one keeps its cause and every later one is CANCELLED. The abort sets its
+        ERR_STATUS bit beside the error's, and the error log names the failing descriptor.
+        """
+        failing = next((index for index, desc in enumerate(self.pending)
+                        if error_causes(desc, errors)), None)
+        if failing is None:
+            raise ValueError("no pending descriptor meets an error range")
+        ahead, desc, later = (self.pending[:failing], self.pending[failing],
+                              self.pending[failing + 1:])
+        self.pending = []
+        completions = self.abort_ahead(ahead)
+
+        causes = error_causes(desc, errors)
+        cause = causes[0]
+        tag = desc.tag_value
+        self.failed = True
+        self.err_status |= ERR_BIT[cause] | ERR_BIT[CAUSE_ABORTED]
+        self.err_desc = tag | (cause << 16)
+        self.err_addr = None
+        self.irq_status |= IRQ_ERROR
+        self.forget_output(desc)
+        completions.append(Completion(desc, Record(tag, cause, None), causes=tuple(causes)))
+
+        for desc in later:
+            self.forget_output(desc)
+            completions.append(Completion(desc, Record(desc.tag_value, CAUSE_CANCELLED, 0)))
+        self.finish(completions)
+        return completions
+
+    def abort_ahead(self, descs):
+        """Full runs of descriptors that an abort can end, whose outputs are open afterwards."""
+        kept = len(self.written)
+        completions = [self.complete(desc) for desc in descs]
         del self.written[kept:]
         for completion in completions:
             self.forget_output(completion.desc)
-        self.finish(completions)
         return completions
 
     def lose_pending(self):

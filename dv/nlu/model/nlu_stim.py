@@ -53,7 +53,8 @@ class Expectation:
 
     def __init__(self, memory, errors=(), strict=True):
         self.initial = memory.copy()
-        self.unit = model.Unit(memory, open_inputs=not strict)
+        self.unit = model.Unit(memory, open_inputs=not strict,
+                               initial=None if strict else self.initial)
         self.errors = list(errors)
         self.strict = strict
         self.sequence = []
@@ -156,17 +157,25 @@ class Expectation:
 
     def abort(self):
         unit = self.unit
+        # an abort that meets an error drain is specified, but at an open time the error
+        # response can also come during the abort drain, which is not
         for desc in unit.pending:
-            if model.error_causes(desc, self.errors) or unit.failed:
-                raise GenerationError(f"tag {desc.tag_value:x} meets both an error and an "
-                                      f"abort")
+            if model.error_causes(desc, self.errors):
+                raise GenerationError(f"tag {desc.tag_value:x} meets an error range and an abort "
+                                      f"at an open time, and the specification does not give the "
+                                      f"cause of an error response during an abort drain")
+            if unit.failed:
+                raise GenerationError(f"tag {desc.tag_value:x} waits behind an error drain when "
+                                      f"the abort comes, so whether the abort sets "
+                                      f"ERR_STATUS.ABORT depends on timing")
         completions = unit.run_abort()
         owned = []
         for completion in completions:
             desc = completion.desc
             if completion.result is None:
-                raise GenerationError(f"tag {desc.tag_value:x} reads open bytes and meets an "
-                                      f"abort")
+                raise GenerationError(f"tag {desc.tag_value:x} reads bytes that an earlier failed, "
+                                      f"aborted or lost descriptor left open and meets an abort, "
+                                      f"so an OK record has no known count")
             self.check_bound(completion)
             self.abort_spans.extend(model.output_spans(desc))
             addresses = model.output_addresses(desc).ravel()

@@ -548,3 +548,130 @@ def test_refusal_behind_an_error_keeps_push_order():
     stim, _ = rand_expect.expect(rand_expect.DrawnFile("\n".join(lines) + "\n"))
     records = [line for line in stim if line.startswith("record")]
     assert records == ["record 0 3 -"] + [f"record {tag:x} 6 0" for tag in range(1, 10)]
+
+
+# abort groups
+
+
+def desc_line(desc):
+    return "desc " + " ".join(f"{word:x}" for word in desc.words())
+
+
+def abort_stim(lines):
+    import rand_expect
+
+    stim, _ = rand_expect.expect(rand_expect.DrawnFile("\n".join(lines) + "\n"))
+    return stim
+
+
+def test_abort_reader_of_an_accepted_producer():
+    producer = legal_desc(tag=1, in_base=0x10000, out_base=0x20000)
+    reader = legal_desc(num.TANH, tag=2, in_base=0x20000, out_base=0x30000)
+    lines = ["seed 5", "# segment 8 count 2 delay 40", f"mem 10000 {bytes(range(24)).hex()}",
+             desc_line(producer), desc_line(reader), "abort_at 40", "wait_idle"]
+    stim = abort_stim(lines)
+
+    # the reader's output and count are those after the producer's full run
+    memory = model.Memory()
+    memory.write(0x10000, bytes(range(24)))
+    unit = model.Unit(memory)
+    unit.push(legal_desc(tag=1, in_base=0x10000, out_base=0x20000))
+    unit.push(legal_desc(num.TANH, tag=2, in_base=0x20000, out_base=0x30000))
+    counts = [completion.record.saturated for completion in unit.run()]
+    assert [line for line in stim if line.startswith("record")] == \
+        [f"record_abort 1 {counts[0]}", f"record_abort 2 {counts[1]}"]
+    expected = memory.read(0x30000, 24).tobytes().hex()
+    assert f"out_ok 2 30000 {expected}" in stim
+    assert "may_write 20000 20017" in stim and "may_write 30000 30017" in stim
+
+
+def test_abort_reader_of_a_refused_producer():
+    # the producer's 8-bit ZY is out of range, so it writes nothing
+    producer = legal_desc(tag=1, in_base=0x10000, out_base=0x20000, out_zero=0xFE00)
+    reader = legal_desc(num.SOFTMAX_C, tag=2, in_base=0x20000, out_base=0x30000)
+    lines = ["seed 5", "# segment 8 count 2 delay 40", f"mem 10000 {bytes(range(24)).hex()}",
+             desc_line(producer), desc_line(reader), "abort_at 40", "wait_idle"]
+    stim = abort_stim(lines)
+    assert "push_expect refused 7" in stim
+    records = [line for line in stim if line.startswith("record")]
+    assert len(records) == 1 and records[0].startswith("record_abort 2 ")
+
+    # the unwritten input gets stand-in values in the memory image, and the output follows
+    given = {}
+    for line in stim:
+        words = line.split()
+        if words[0] == "mem":
+            for offset, value in enumerate(bytes.fromhex(words[2])):
+                given[int(words[1], 16) + offset] = value
+    addresses = model.input_addresses(reader).ravel().tolist()
+    assert all(address in given for address in addresses)
+    memory = model.Memory()
+    memory.write(0x20000, bytes(given[address] for address in range(0x20000, 0x20018)))
+    tensor = model.read_input(reader, memory)
+    result = model.evaluate(reader, tensor)
+    values = model.output_values(reader, result.codes).ravel().tobytes().hex()
+    assert f"out_ok 2 30000 {values}" in stim
+    assert records[0] == f"record_abort 2 {result.saturated}"
+
+
+def test_abort_reader_of_open_bytes_is_refused():
+    from nlu_stim import GenerationError
+
+    failing = legal_desc(tag=1, in_base=0x10000, out_base=0x20000)
+    reader = legal_desc(tag=2, in_base=0x20000, out_base=0x30000)
+    lines = ["seed 5", "error 10000 10000 read slverr", f"mem 10000 {bytes(24).hex()}",
+             "# segment 3 count 1 delay 0", desc_line(failing), "wait_idle",
+             "# segment 4 count 1 delay 40", desc_line(reader), "abort_at 40", "wait_idle"]
+    with pytest.raises(GenerationError, match="left open"):
+        abort_stim(lines)
+
+
+def test_chain_error_cancels_in_push_order():
+    # nine chained descriptors, so that the ninth waits for the failing record
+    lines = ["seed 32", "# segment 7 count 9 delay 0", "error 10000 10000 read slverr",
+             f"mem 10000 {bytes(range(24)).hex()}"]
+    for tag in range(9):
+        desc = legal_desc(tag=tag, in_base=0x10000 + 0x100 * tag,
+                          out_base=0x10000 + 0x100 * (tag + 1))
+        lines.append(desc_line(desc))
+    lines.append("wait_idle")
+    stim = abort_stim(lines)
+    assert [line for line in stim if line.startswith("record")] == \
+        ["record 0 3 -"] + [f"record {tag:x} 6 0" for tag in range(1, 9)]
+    assert "errors 8 30000 burst" in stim
+
+
+def test_abort_during_an_error_drain():
+    memory = model.Memory()
+    for index in range(4):
+        memory.write(0x10000 + 0x100 * index, bytes(24))
+    unit = model.Unit(memory)
+    for index in range(4):
+        unit.push(legal_desc(tag=index, in_base=0x10000 + 0x100 * index,
+                             out_base=0x20000 + 0x100 * index))
+    errors = [model.ErrorRange(0x10205, 0x10205, "read", "decerr")]
+    completions = unit.run_abort_after_error(errors)
+
+    # OK or ABORTED ahead of the failing descriptor, which keeps its cause
+    assert [c.record.cause for c in completions] == \
+        [model.CAUSE_OK, model.CAUSE_OK, model.CAUSE_DECERR, model.CAUSE_CANCELLED]
+    assert [c.result is not None for c in completions] == [True, True, False, False]
+    assert completions[2].record.saturated is None and completions[3].record.saturated == 0
+    assert unit.err_status == model.ERR_BIT[model.CAUSE_DECERR] | model.ERR_BIT[model.CAUSE_ABORTED]
+    assert unit.err_desc == 2 | model.CAUSE_DECERR << 16 and unit.err_addr is None
+    assert unit.irq_status == model.IRQ_DONE | model.IRQ_ERROR
+    assert not unit.pending and len(unit.records) == 4
+    assert not memory.known(np.arange(0x20000, 0x20318)).any()
+
+
+def test_abort_with_an_error_range_at_an_open_time_is_refused():
+    from nlu_stim import GenerationError
+
+    lines = ["seed 5", "error 10100 10100 read slverr", "# segment 4 count 2 delay 40"]
+    for tag in range(2):
+        lines.append(f"mem {0x10000 + 0x100 * tag:x} {bytes(24).hex()}")
+        lines.append(desc_line(legal_desc(tag=tag, in_base=0x10000 + 0x100 * tag,
+                                          out_base=0x20000 + 0x100 * tag)))
+    lines += ["abort_at 40", "wait_idle"]
+    with pytest.raises(GenerationError, match="error response during an abort drain"):
+        abort_stim(lines)

@@ -201,6 +201,13 @@ idle abort is not followed by a refusal with check 1. The ``keep`` form of
 abort that finds descriptors pending and the next ``wait_idle``, because
 whether the drain refuses that push depends on timing.
 
+The generator refuses a case in which an abort at an open time can reach a
+descriptor with an error range, because an error response can then arrive
+during the abort drain, whose outcome the specification does not give. It
+also refuses an abort group whose descriptor reads bytes that a failed,
+aborted or lost descriptor left open, because ``record_abort`` needs the
+count of an OK record.
+
 The generator takes the read bursts of a descriptor to cover the 16-byte
 words of its input rows and its write bursts those of its output rows, so
 error ranges must lie on element bytes, with unrelated tensors at least a
@@ -298,6 +305,10 @@ the ``mem`` and ``error`` lines in their order, and adds:
   of every ``abort_at``, ``abort_in_burst`` and ``reset_at``), plus 200,000
   cycles for every ``abort_in_burst``.
 * ``push_expect refused CODE`` after every push that must be refused.
+* ``mem`` lines for input bytes that the drawn file does not give and that no
+  earlier descriptor writes, such as the output of a refused descriptor that
+  a chain reads. Their values are a hash of the address, so the reader's
+  record and output are known.
 * ``out`` lines for the output bytes of every descriptor that completes OK,
   with the memory written by the descriptors before it in push order.
 * ``may_write`` ranges for the output rows of every descriptor that fails, is

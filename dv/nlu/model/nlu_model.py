@@ -579,7 +579,7 @@ class Completion:
 
 def fill_values(addresses):
     """Stand-in content of bytes that nothing gave a value, a hash of the address."""
-    mixed = (np.asarray(addresses, dtype=np.uint64) * np.uint64(0x9E37_79B1)) & np.uint64(0xFFFF_FFFF)
+    mixed = np.asarray(addresses, dtype=np.uint64) * np.uint64(0x9E37_79B1)
     return ((mixed >> np.uint64(24)) ^ (mixed >> np.uint64(8))).astype(np.uint8)
 
 

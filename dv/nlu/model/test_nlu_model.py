@@ -675,3 +675,17 @@ def test_abort_with_an_error_range_at_an_open_time_is_refused():
     lines += ["abort_at 40", "wait_idle"]
     with pytest.raises(GenerationError, match="error response during an abort drain"):
         abort_stim(lines)
+
+
+def test_abort_behind_a_finished_error_drain_is_refused():
+    from nlu_stim import GenerationError
+
+    # the ninth push waits for the failing record, so the abort finds the drain over
+    lines = ["seed 5", "error 10000 10000 read slverr", "# segment 3 count 9 delay 40"]
+    for tag in range(9):
+        lines.append(f"mem {0x10000 + 0x100 * tag:x} {bytes(24).hex()}")
+        lines.append(desc_line(legal_desc(tag=tag, in_base=0x10000 + 0x100 * tag,
+                                          out_base=0x20000 + 0x100 * tag)))
+    lines += ["abort_at 40", "wait_idle"]
+    with pytest.raises(GenerationError, match="behind an error drain"):
+        abort_stim(lines)

@@ -204,9 +204,11 @@ whether the drain refuses that push depends on timing.
 The generator refuses a case in which an abort at an open time can reach a
 descriptor with an error range, because an error response can then arrive
 during the abort drain, whose outcome the specification does not give. It
-also refuses an abort group whose descriptor reads bytes that a failed,
-aborted or lost descriptor left open, because ``record_abort`` needs the
-count of an OK record.
+also refuses an abort that finds the CANCELLED records of an error drain
+still owed, because whether it sets ``ERR_STATUS.ABORT`` depends on timing,
+and an abort group whose descriptor reads bytes that a failed, aborted or
+lost descriptor left open, because ``record_abort`` needs the count of an OK
+record.
 
 The generator takes the read bursts of a descriptor to cover the 16-byte
 words of its input rows and its write bursts those of its output rows, so

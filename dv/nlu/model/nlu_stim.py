@@ -165,8 +165,8 @@ class Expectation:
                                       f"at an open time, and the specification does not give the "
                                       f"cause of an error response during an abort drain")
             if unit.failed:
-                raise GenerationError(f"tag {desc.tag_value:x} waits behind an error drain when "
-                                      f"the abort comes, so whether the abort sets "
+                raise GenerationError(f"tag {desc.tag_value:x} is cancelled by an error drain, "
+                                      f"and whether the abort comes before its record and sets "
                                       f"ERR_STATUS.ABORT depends on timing")
         completions = unit.run_abort()
         owned = []

@@ -687,5 +687,5 @@ def test_abort_behind_a_finished_error_drain_is_refused():
         lines.append(desc_line(legal_desc(tag=tag, in_base=0x10000 + 0x100 * tag,
                                           out_base=0x20000 + 0x100 * tag)))
     lines += ["abort_at 40", "wait_idle"]
-    with pytest.raises(GenerationError, match="behind an error drain"):
+    with pytest.raises(GenerationError, match="cancelled by an error drain"):
         abort_stim(lines)

@@ -540,8 +540,11 @@ with a CANCELLED record. ``ERR_STATUS.ABORT`` is set when the write takes
 effect. An abort while nothing is pending, which includes a write in the cycle
 in which the last pending descriptor gets its record, does nothing. An abort
 that meets an error drain ends it as an abort drain, in which the failing
-descriptor keeps its error cause and the descriptors before it that had not
-completed are ABORTED.
+descriptor keeps its error cause, the descriptors before it that had not
+completed are ABORTED and the descriptors after it are CANCELLED. An SLVERR
+or DECERR that arrives during an abort drain gives its descriptor either that
+cause or ABORTED, and software must treat both as a failure of that
+descriptor.
 
 Every record with the cause SLVERR, DECERR or ABORTED sets the matching bit
 of ``ERR_STATUS`` and ``IRQ_STATUS.ERROR``, so an abort that meets an error

@@ -26,7 +26,7 @@ UNIT_TESTS :=
 -include formal/formal.mk
 
 .PHONY: all ci lint elab test unit model-test top-test reduced-test soak accuracy perf coverage formal mutants \
-	synth synth-timing pnr pnr-unit synth-reduced gate gate-test gate-test-x gate-reset clean
+	synth synth-timing synth-nlu pnr pnr-unit synth-reduced gate gate-test gate-test-x gate-reset clean
 
 all: ci
 
@@ -97,6 +97,10 @@ synth:
 
 synth-timing:
 	$(MAKE) -C syn synth-timing
+
+# the nonlinear unit on its own
+synth-nlu:
+	$(MAKE) -C syn synth-nlu VARIANT=nlu
 
 pnr:
 	$(MAKE) -C syn pnr

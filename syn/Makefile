@@ -6,7 +6,7 @@ FLOW := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk \
 	SYN_DIR=$(SYN_DIR) SYN_BUILD=$(BUILD) WORK_HOME=$(BUILD) FLOW_VARIANT=$(VARIANT)
 export TMPDIR ?= /tmp
 
-.PHONY: files synth synth-timing pnr pnr-unit pnr-check-unit pnr-files pnr-layout pnr-report
+.PHONY: files files-nlu synth-nlu synth synth-timing pnr pnr-unit pnr-check-unit pnr-files pnr-layout pnr-report
 
 files:
 	mkdir -p $(BUILD)
@@ -16,6 +16,15 @@ files:
 	done > $(BUILD)/files.txt
 
 synth: files
+	$(FLOW) synth
+	$(MAKE) synth-timing
+
+# the nonlinear unit's file list, with the nested lists expanded in order
+files-nlu:
+	mkdir -p $(BUILD)
+	python3 $(SYN_DIR)/file_list.py $(ROOT)/rtl/nlu/nlu.f > $(BUILD)/files_nlu.txt
+
+synth-nlu: files-nlu
 	$(FLOW) synth
 	$(MAKE) synth-timing
 

@@ -56,3 +56,20 @@ export DIE_AREA = 0 0 $($(GW_UNIT)_DIE) $($(GW_UNIT)_DIE)
 export CORE_AREA = 2 2 $(shell echo $$(($($(GW_UNIT)_DIE) - 2))) $(shell echo $$(($($(GW_UNIT)_DIE) - 2)))
 endif
 endif
+
+# the nonlinear unit, a block of its own with its register-file macros
+ifeq ($(FLOW_VARIANT),nlu)
+export DESIGN_NAME = gw_nlu_top
+export DESIGN_NICKNAME = grasswren_nlu
+export VERILOG_FILES = $(shell cat $(SYN_BUILD)/files_nlu.txt)
+export GW_DEFINES =
+NLU_MACROS = fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(NLU_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(NLU_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# The exponential's constant chunk tables (up to 256 x 41 bits) are read-only, so Yosys
+# inferring them as memories only means that they become logic. No writable store of the
+# block is left above 8,192 bits.
+export SYNTH_MEMORY_MAX_BITS = 16384
+endif

@@ -13,14 +13,8 @@ module gw_nlu_out_buf
     gw_obuf_rd_if.post obuf
 );
 
-  localparam int BANK_W = OBUF_AW - OBUF_LAW;
-
   logic ready_q;
   logic rd_take;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the unit owns banks 0 to OSLOTS-1 only, and the checker holds requests to them
-  logic [BANK_W-1:0] rd_bank_full;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [OSLOT_W-1:0] rd_bank;
   logic [OBUF_LAW-1:0] rd_addr;
   logic [OSLOTS-1:0][WORD_W-1:0] bank_rdata;
@@ -29,8 +23,7 @@ module gw_nlu_out_buf
 
   assign obuf.req_ready = ready_q;
   assign rd_take = obuf.req_valid && ready_q;
-  assign rd_bank_full = obuf.req_addr[OBUF_AW-1:OBUF_LAW];
-  assign rd_bank = rd_bank_full[OSLOT_W-1:0];
+  assign rd_bank = obuf.req_addr[OBUF_AW-1:OBUF_LAW];
   assign rd_addr = obuf.req_addr[OBUF_LAW-1:0];
 
   // a write and a read never meet in one bank, so each bank takes whichever is present

@@ -56,8 +56,8 @@ package gw_nlu_pkg;
   localparam int SLOT_W = $clog2(VSLOTS);
   localparam int VSLOT_SETS = 2;
 
-  // output buffer: one run per slot, one slot per buffer bank
-  localparam int OSLOTS = 8;
+  // output buffer: one run per slot, one slot per buffer bank that gw_dma addresses
+  localparam int OSLOTS = OBUF_BANKS;
   localparam int OSLOT_W = $clog2(OSLOTS);
   localparam int OSLOT_WORDS = 2 ** OBUF_LAW;
   localparam int OSLOT_BYTES = OSLOT_WORDS * WORD_BYTES;

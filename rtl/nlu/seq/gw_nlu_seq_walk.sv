@@ -76,6 +76,8 @@ module gw_nlu_seq_walk
   logic [RUN_W+SLOT_W:0] fit_bytes_try;
   logic fit_fits;
   logic fit_skip;
+  logic fit_command;
+  logic [WPR_W-1:0] command_rows;
   logic [ADDR_W-1:0] group_in_step;
   logic [ADDR_W-1:0] group_out_step;
   logic [SLOT_W:0] row_slot_step;
@@ -177,9 +179,10 @@ module gw_nlu_seq_walk
           && (d.height == MAP_W'(1) || (d.in_row_pitch == ADDR_W'(pixel_row_bytes)
           && d.out_row_pitch == ADDR_W'(pixel_row_bytes) << d.out16));
       band <= (SLOT_W + 1)'(band_rows((MAP_W - LANE_IDX_W + 1)'(padded_width[MAP_W-1:LANE_IDX_W])));
-      fit_skip <= !d.out16 || (d.func == FUNC_SOFTMAX_C && !classifier && rows_run)
-          || (d.func == FUNC_SOFTMAX_S && !rows_run && d.channels != CH_W'(1)
-          && (d.height == MAP_W'(1) || d.in_row_pitch > d.in_ch_pitch));
+      fit_skip <= !d.out16 || (d.func == FUNC_SOFTMAX_C && !classifier && rows_run);
+      fit_command <= d.func == FUNC_SOFTMAX_S && !rows_run && d.channels != CH_W'(1)
+          && (d.height == MAP_W'(1) || d.in_row_pitch > d.in_ch_pitch);
+      command_rows <= rows_per_slot(WPR_W'(padded_width[MAP_W-1:LANE_IDX_W]));
     end
 
     if (state == W_BAND) begin
@@ -322,12 +325,17 @@ module gw_nlu_seq_walk
 
         // At 16-bit output an OUT pass writes twice what it reads, and the output slots can
         // hold only so much of it. Groups are cut so that one OUT pass fits the slots, which
-        // lets its writes run under the next group's reads. Where the group sets the length
-        // of a contiguous read (planar bands, channel groups of a row-interleaved tensor) the
-        // group is left whole, because shorter reads cost more than the writes.
+        // lets its writes run under the next group's reads. Planar bands are left whole,
+        // because there the band sets the length of each read and shorter reads cost more than
+        // the writes. Channel groups of a row-interleaved tensor also set the read length, so
+        // they take the channels of one full OUT command instead, which keeps the reads and
+        // the slots full and still gives the writes a next group to run under.
         W_FIT: begin
           if (fit_skip) begin
             group_size <= fit_max;
+            state <= W_BAND;
+          end else if (fit_command) begin
+            group_size <= (SLOT_W + 1)'(command_rows);
             state <= W_BAND;
           end else begin
             if (fit_fits) begin

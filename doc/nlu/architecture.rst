@@ -162,12 +162,13 @@ gw_nlu_eval, which takes them in turns.
 Output buffer slots
 ~~~~~~~~~~~~~~~~~~~
 
-The output buffer is eight slots of 64 words of 32 bytes, one slot per bank,
-so a slot being written by gw_nlu_out and another being read by gw_dma never
-meet in one bank. gw_nlu_seq reserves a slot for every ELEM and OUT command
-before it issues the read, sizes the command so that its output (each row
-rounded up to whole words) fits the slot, and frees the slot at the write
-request's ``src_done``. The write request has the command's rows, the output
+The output buffer has one slot for every bank that gw_dma addresses
+(``OBUF_BANKS``), 16 slots of 64 words of 32 bytes at full size. Each slot is
+one bank, so a slot being written by gw_nlu_out and another being read by
+gw_dma never meet in one bank. gw_nlu_seq reserves a slot for every ELEM and
+OUT command before it issues the read, sizes the command so that its output
+(each row rounded up to whole words) fits the slot, and frees the slot at the
+write request's ``src_done``. The write request has the command's rows, the output
 row bytes, the output pitch, and ``src`` at word 0 of the slot's bank.
 
 Walks
@@ -340,15 +341,19 @@ A SOFTMAX_C band has floor(32 / ceil(W / 16)) rows, so that it needs at most
 512 pixel slots. In the plane walk pixel p of the band is slot p, and in the
 rows walk pixel x of band row r is slot 16·ceil(W / 16)·r + x. A SOFTMAX_S
 group has up to 512 channels, channel c of the group in slot c. At 16-bit
-output an OUT pass writes twice as many bytes as it reads, so groups are cut
-to at most 8,192 input bytes, the largest that lets one OUT pass fit the
-output slots while the next group's reads go on. Planar SOFTMAX_C bands and
-channel groups of a SOFTMAX_S tensor walked row by row across channels keep
-their full size, because there the group also sets the length of each read.
-Their OUT passes are therefore bound by the write channel, and on the
-56×56×64 tensor of the performance figure SOFTMAX_C on planar tensors and
-SOFTMAX_S on row-interleaved tensors take about 1.4 and 1.5 cycles per read
-beat at 16-bit output.
+output an OUT pass writes twice as many bytes as it reads. Groups are
+therefore cut to at most 8,192 input bytes, so that the output of one OUT
+pass fits in half of the output slots while the next group's reads go on.
+Planar SOFTMAX_C bands keep their full size, because there the band also sets
+the length of each read. With 16 output slots enough of a band's OUT output
+is held to run under the next band's reads. A SOFTMAX_S tensor walked row by
+row across channels has the same property, so its groups are cut instead to
+the channels of one full OUT command, floor(64 / ceil(2·W / 32)) of them
+(16 for W = 56). Such a group's OUT pass still runs at the rate of the write
+channel, and only the part of its output that the slots hold runs under the
+next group's reads. On the 56×56×64 tensor of the performance figure at
+16-bit output, SOFTMAX_C on planar tensors takes 1.238 cycles per read beat
+and SOFTMAX_S on row-interleaved tensors 1.388 (``make nlu-perf``).
 
 An ELEM or OUT command takes the lowest free output slot when it is issued.
 Its write request waits for the command's retirement and, when an older
@@ -426,10 +431,9 @@ gw_dma strobes only the bytes of the row, so they never reach memory.
 
 The read port behaves as the convolution engine's output buffer does.
 ``req_ready`` is low in reset and high from the first cycle after it, a
-response follows its request by two cycles, and requests address banks 0 to
-7 only. A write
-and a read in the same cycle always address different banks, so neither
-waits for the other.
+response follows its request by two cycles, and every bank is one output
+slot. A write and a read in the same cycle always address different banks, so
+neither waits for the other.
 
 A beat whose layer has its ``squash`` bit set is dropped at the packing
 stage. When the layer of a command that is being packed is squashed, its
@@ -457,7 +461,7 @@ Stores
      - 2 × 512 slots of maximum and sum
      - One 1R1W register file per lane, slot j in bank j mod 16.
    * - Output buffer
-     - 8 slots × 64 words × 32 bytes
+     - 16 slots × 64 words × 32 bytes (32 KiB)
      - One single-port RAM per slot behind gw_ram_sp.
    * - Exponential tables
      - 928 entries × 41 bits, constant

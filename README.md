@@ -308,6 +308,19 @@ yet built, or a weakness found by review. Failing cases are also listed in
   and concatenation gap cases, and runs of 18 rows gave 72.9% and 76.4%, so
   neither was kept. The target has been attempted six times, so these are the
   best figures that keep every other target.
+- The nonlinear unit's SOFTMAX_S at 16-bit output on a 56×56×64
+  row-interleaved tensor takes 1.388 cycles per read beat
+  (`nlu_perf_softmax_s16_rows`, `make nlu-perf`) against the specification's
+  1.25. The sequencer issues a group's passes one after the other, and an OUT
+  pass writes twice what it reads, so its reads run at half the write
+  channel's rate. Only the output held in the 16 output slots runs under the
+  next group's reads, and the last group's OUT pass has no reads to run
+  under. The figure was 1.520 with 8 slots and the whole tensor as one group.
+  16 slots and channel groups of one full OUT command (16 channels) give
+  1.388, and the sequencer's unit model gave about the same with groups of 8
+  channels (1.356 against 1.364). Issuing a group's OUT commands between the
+  next group's MAX and SUM commands has not been tried. SOFTMAX_C on a planar
+  tensor meets the goal at 1.238 since the slot count went from 8 to 16.
 - Layers that write channel slices of one row-interleaved tensor have
   overlapping byte ranges, so the second writes only after the first
   completes. The reader of such a tensor still starts on the row watermarks.

@@ -7,6 +7,11 @@ It runs 3×3, 1×1 and depthwise 3×3 convolution at stride 1 or 2, with optiona
 2×2 max pooling. Layer descriptors arrive over APB4 into an eight-entry queue,
 and tensors move through the block's own 128-bit AXI4 manager.
 
+The repository also holds the first companion block, the nonlinear unit
+gw_nlu_top, which applies sigmoid, tanh or softmax to INT8 tensors in memory
+with a proven error bound (see "Nonlinear unit" below). It has its own top
+and ports, and gw_top contains nothing of it.
+
 ```
  APB4 --> gw_csr --descriptors--> gw_seq --requests, segments--> units
             ^  <---completions----   |
@@ -51,7 +56,11 @@ and tensors move through the block's own 128-bit AXI4 manager.
 | `dv/tests/cases/` | the project's test cases, with the four-lane cases in `reduced/` |
 | `dv/gate/` | gate-level testbenches (one layer, and reset from X), the converter from stimulus file to memory image, and a behavioural model of the RAM macros |
 | `dv/mutants/` | mutant table and runner |
-| `formal/` | SymbiYosys proofs |
+| `formal/` | SymbiYosys proofs (`formal/nlu/` for the nonlinear unit) |
+| `rtl/nlu/` | the nonlinear unit, one folder per unit, `rtl/nlu/nlu.f` the whole block and `rtl/nlu/chk/` its checkers |
+| `include/gw_nlu_regs.h` | register header of the nonlinear unit |
+| `doc/nlu/` | the nonlinear unit's `interface.rst`, `architecture.rst`, `testbench.rst` and `testplan.rst` |
+| `dv/nlu/` | the nonlinear unit's model (`model/`), testbench (`tb/`), unit testbenches (`unit/`), cases (`tests/cases/`), mutant table (`mutants/`) and the generator of its exponential tables (`bound/`) |
 | `syn/` | Yosys elaboration script, OpenROAD flow configuration and constraints, the layout unit list (`units.mk`) and the flat-port wrappers of the layout units (`wrap/`) |
 
 ## Build and test

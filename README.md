@@ -177,6 +177,63 @@ stopped in their first pass of detailed routing after about two and a half
 hours, to free memory for other checks, so they have no figure. The other 14
 units have not been laid out (see the known issues).
 
+## Nonlinear unit
+
+The nonlinear unit (gw_nlu_top) is a companion block with its own top, APB4
+port, 128-bit AXI4 manager and interrupts. It applies sigmoid, tanh or
+softmax to an INT8 tensor in memory and writes an 8-bit or 16-bit result. It
+shares no state with gw_top, and gw_top contains nothing of it. Its
+specification is `doc/nlu/interface.rst` and its design
+`doc/nlu/architecture.rst`.
+
+```
+ APB4 --> gw_nlu_csr --descriptors--> gw_nlu_seq --read, write requests--> gw_dma
+             ^  <------records------     |  commands, table fills              |
+             |                           v                                     | input words
+             |                 gw_nlu_eval --entries--> gw_nlu_table <---------+
+             |                     ^  reciprocals          | beats, lookups
+             |                     +----------------> gw_nlu_reduce
+             |                                             | beats
+ AXI4 <--> gw_dma <------------ output words ------- gw_nlu_out --retire--> gw_nlu_seq
+```
+
+- SIGMOID, TANH, SOFTMAX_C (over the channels of a pixel) and SOFTMAX_S (over
+  the plane of a channel), on maps up to 512×512 with 1 to 1,024 channels,
+  any byte alignment and any pitches, and exactly in place at 8-bit output.
+- Input scale s = M·2^−K with a 16-bit M and K from 0 to 31, input zero point,
+  output with Q from 0 to 15 fraction bits, 16-bit zero point, round half away
+  from zero, saturation and its count.
+- A descriptor's 256-entry table (finished codes for sigmoid and tanh, the
+  exponentials e^−s·d for softmax) is filled at one entry per cycle while the
+  previous descriptor streams, and 16 lanes look up one 16-byte beat per
+  cycle. The exponential is a product of five constant-table factors joined
+  by multiplies that each round once.
+- Every unsaturated output lies within 1/2 + ε of the exact value, with ε at
+  most 0.0039 LSB for sigmoid and tanh and 0.102 LSB for softmax over 262,144
+  elements (specification, section "Error bound").
+- Softmax sums are exact (55 bits) in 2 × 512 vector slots. The next group's
+  maximum and sum passes run while the current group's output pass runs.
+- Eight-entry descriptor queue with push checks, in-order completion records
+  with saturation and cycle counts, hazards between descriptors on their byte
+  ranges, done and error interrupts, error log and abort, with the engine's
+  error policy.
+- The engine's gw_dma, gw_fifo, RAM wrapper and interfaces are reused as they
+  are, with one read client.
+
+| Target | What it runs |
+|---|---|
+| `make nlu-test` | every case of `dv/nlu/tests/cases`, the kept random runs, 32 constrained-random seeds and the testbench's directed tests |
+| `make nlu-coverage` | the same runs in a coverage build, with line and branch coverage of `rtl/nlu/` against 90% and every covergroup bin (part of CI) |
+| `make nlu-perf` | the throughput cases, each printing cycles per beat of its busier channel or its gap (not part of CI) |
+| `make nlu-bound` | the error-bound stage checks: every table entry and every reciprocal mantissa against 60-digit values, the tables against their generator, and the evaluator's RTL against the model |
+| `make nlu-model-test` | the model's self-tests, which also generate every case |
+| `make nlu-mutants` | the block's own mutant table |
+| `make synth-nlu` | OpenROAD flow synthesis of gw_nlu_top on ASAP7 and its slow-corner timing before placement (not part of CI) |
+
+`make lint`, `make elab`, `make unit` and `make formal` cover the block as
+well. Its unit testbenches are in `dv/nlu/unit/` (csr, seq, eval, datapath
+for the table and reduce units, out).
+
 ## Measured results
 
 Figures are from the listed make targets under the specification's test

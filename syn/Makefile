@@ -39,9 +39,11 @@ synth-timing:
 # is laid out before any is reported, so one failing unit does not hide the rest.
 include $(SYN_DIR)/units.mk
 UNIT_FLOW = $(FLOW) FLOW_VARIANT=$(UNIT)
-UNIT_MODULE = $(patsubst %_flat,%,$(UNIT))
+# A wrapper of a library module names the module and the folder of its package in
+# units.mk (<unit>_MODULE, <unit>_DIR).
+UNIT_MODULE = $(or $($(UNIT)_MODULE),$(patsubst %_flat,%,$(UNIT)))
 UNIT_SOURCE = $(wildcard $(ROOT)/rtl/*/$(UNIT_MODULE).sv)
-UNIT_DIR = $(notdir $(patsubst %/,%,$(dir $(UNIT_SOURCE))))
+UNIT_DIR = $(or $($(UNIT)_DIR),$(notdir $(patsubst %/,%,$(dir $(UNIT_SOURCE)))))
 UNIT_LISTS = pkg/pkg.f if/if.f lib/lib.f $(UNIT_DIR)/$(UNIT_DIR).f
 UNIT_WRAPPER = $(wildcard $(SYN_DIR)/wrap/$(UNIT).sv)
 

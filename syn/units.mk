@@ -6,6 +6,7 @@ PNR_UNITS = \
 	gw_dma_wr_range \
 	gw_act_buf_issue \
 	gw_seq_fetch \
+	gw_dma_wr_queue_flat \
 	gw_dma_wr_resp \
 	gw_seq_track \
 	gw_post_lane \
@@ -43,3 +44,7 @@ gw_mult_bank_flat_DIE = 72
 gw_post_params_flat_DIE = 90
 gw_pe_lane_DIE = 92
 gw_wgt_flat_DIE = 150
+
+# The W data queue of gw_dma_wr is the library FIFO at the queue's parameters.
+gw_dma_wr_queue_flat_MODULE = gw_fifo
+gw_dma_wr_queue_flat_DIR = dma

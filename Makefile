@@ -104,7 +104,7 @@ GATE_NETLIST := $(GATE_SYN)/1_2_yosys.v
 GATE_MEM_KB ?= 12000000
 GATE_CASE := reduced_gate_conv3x3
 CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
-FAKERAM := dv/gate/gw_gate_fakeram.v dv/gate/fakeram7_256x256.v dv/gate/fakeram7_64x256.v
+FAKERAM := dv/gate/gw_gate_fakeram.v
 
 # more iverilog arguments, for example a second root module (-s) that dumps a few scopes
 GATE_EXTRA ?=

@@ -23,3 +23,30 @@ module gw_gate_fakeram #(
   end
 
 endmodule
+
+// macros of the netlist
+module fakeram7_256x256 (
+    input clk,
+    input ce_in,
+    input we_in,
+    input [7:0] addr_in,
+    input [255:0] wd_in,
+    output [255:0] rd_out
+);
+
+  gw_gate_fakeram #(.ADDR_BITS(8)) u_ram (.*);
+
+endmodule
+
+module fakeram7_64x256 (
+    input clk,
+    input ce_in,
+    input we_in,
+    input [5:0] addr_in,
+    input [255:0] wd_in,
+    output [255:0] rd_out
+);
+
+  gw_gate_fakeram #(.ADDR_BITS(6)) u_ram (.*);
+
+endmodule

@@ -316,19 +316,6 @@ def write_input(memory, layer, tensor):
     model.write_tensor(memory, desc.in_base, desc.in_ch_pitch, desc.in_row_pitch, tensor)
 
 
-def count_ties(acc, records):
-    """Number of (positive, negative) exact half-LSB cases."""
-    positive = negative = 0
-    for channel, record in enumerate(records):
-        if record.shift == 0:
-            continue
-        product = np.asarray(acc[channel], dtype=np.int64) * record.scale()
-        tie = (np.abs(product) & ((1 << record.shift) - 1)) == (1 << (record.shift - 1))
-        positive += int((tie & (product > 0)).sum())
-        negative += int((tie & (product < 0)).sum())
-    return positive, negative
-
-
 class Generator:
     def __init__(self, case):
         self.case = case
@@ -551,7 +538,7 @@ class Generator:
             self.scratch, desc.out_base, desc.out_ch_pitch, desc.out_row_pitch, result.output
         )
         full = acc + np.array([record.bias for record in records])[:, None, None]
-        positive, negative = count_ties(full, records)
+        positive, negative = model.count_ties(full, records)
         layer.notes.append(
             f"layer {index}: {out_channels}x{out_height}x{out_width} out, "
             f"saturated {result.saturated}, ties +{positive} -{negative}"

@@ -679,6 +679,19 @@ def requantize(acc, records):
     return np.minimum(np.maximum(value, lo), hi), saturated
 
 
+def count_ties(acc, records):
+    """Outputs whose scaled accumulator lies exactly half-way, (positive, negative)."""
+    positive = negative = 0
+    for channel, record in enumerate(records):
+        if record.shift == 0:
+            continue
+        product = np.asarray(acc[channel], dtype=np.int64) * record.scale()
+        tie = (np.abs(product) & ((1 << record.shift) - 1)) == (1 << (record.shift - 1))
+        positive += int((tie & (product > 0)).sum())
+        negative += int((tie & (product < 0)).sum())
+    return positive, negative
+
+
 def max_pool(outputs):
     channels, height, width = outputs.shape
     height, width = height // 2, width // 2

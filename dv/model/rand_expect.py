@@ -104,19 +104,6 @@ def saturation_bounds(accepted, memory):
     return bounds
 
 
-def count_ties(acc, records):
-    """Outputs whose scaled accumulator lies exactly half-way, (positive, negative)."""
-    positive = negative = 0
-    for channel, record in enumerate(records):
-        if record.shift == 0:
-            continue
-        product = acc[channel] * record.scale()
-        tie = (abs(product) & ((1 << record.shift) - 1)) == (1 << (record.shift - 1))
-        positive += int((tie & (product > 0)).sum())
-        negative += int((tie & (product < 0)).sum())
-    return positive, negative
-
-
 class Expectation:
     def __init__(self, drawn):
         self.drawn = drawn
@@ -195,7 +182,7 @@ class Expectation:
             self.counts["ok"] += 1
             self.counts["saturated"] += record.saturated
             data = model.read_layer(desc, self.memory)
-            positive, negative = count_ties(completion.result.acc, data.records)
+            positive, negative = model.count_ties(completion.result.acc, data.records)
             self.counts["positive ties"] += positive
             self.counts["negative ties"] += negative
 

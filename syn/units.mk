@@ -6,7 +6,6 @@ PNR_UNITS = \
 	gw_dma_wr_range \
 	gw_act_buf_issue \
 	gw_seq_fetch \
-	gw_dma_wr_queue_flat \
 	gw_dma_wr_resp \
 	gw_seq_track \
 	gw_post_lane \
@@ -26,6 +25,7 @@ PNR_UNITS = \
 	gw_act_buf_store \
 	gw_wgt_flat \
 	gw_pe_lane \
+	gw_dma_wr_queue_flat \
 	gw_dma_rd_flat \
 	gw_csr_flat
 

@@ -386,6 +386,40 @@ the even column waits in a hold register, and the odd row reads back the maxima
 of the even row in the cycle of a word's last column and writes the merged word
 in the next.
 
+Layer planning
+--------------
+
+gw_seq_plan takes one descriptor at a time and works out its plan in a fixed
+sequence of steps. The steps share one shift-and-add multiplier, which takes
+one cycle per significant bit of the count it multiplies by. A search for the largest row, channel
+or slot count that fits tries one bit per two cycles, from the top bit down.
+gw_seq_plan holds the step sequence, the multiplier and the registered
+descriptor, and each group of steps keeps its own search registers and plan
+fields in a module of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Module
+     - Steps
+     - Plan fields
+   * - gw_seq_plan_shape
+     - layer shape, band rows
+     - fields copied from the descriptor, line and output words, groups,
+       line pitch, ``band_rows``
+   * - gw_seq_plan_block
+     - channel blocks
+     - ``block_chans``, ``chan_stride``
+   * - gw_seq_plan_run
+     - tile and pitches, read runs, output slots
+     - ``tile_words``, ``band_pitch``, ``block_pitch``, the run fields,
+       ``slot_rows``, ``slot_words``, ``band_out_pitch``, ``slot_pitch``
+
+gw_seq_range works out the layer's byte ranges beside the steps, and the plan
+is published after gw_seq_hazard has compared the layer with every older layer
+in flight, or as soon as the steps end when no other layer is in flight.
+
 Ordering between layers
 -----------------------
 

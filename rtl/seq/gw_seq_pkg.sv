@@ -87,6 +87,54 @@ package gw_seq_pkg;
     logic [ADDR_W-1:0] slot_pitch;
   } plan_t;
 
+  // planner steps
+  typedef enum logic [5:0] {
+    P_IDLE,
+    P_BASIC,
+    P_START,
+    P_MUL,
+    P_Q,
+    P_HQ,
+    P_ROW_TRY,
+    P_ROW_CHECK,
+    P_ROW_FIT,
+    P_CS,
+    P_UNIT,
+    P_K_TRY,
+    P_K_CHECK,
+    P_K_FIT,
+    P_K_MUL,
+    P_TS,
+    P_BAND,
+    P_BLOCK,
+    P_RUN_TRY,
+    P_RUN_CHECK,
+    P_FIRST,
+    P_RUN,
+    P_RUN_WORDS,
+    P_BYTES_TRY,
+    P_BYTES_CHECK,
+    P_BYTES_DONE,
+    P_SLOT_TRY,
+    P_SLOT_CHECK,
+    P_COUNT_TRY,
+    P_COUNT_CHECK,
+    P_EVEN_START,
+    P_EVEN_TRY,
+    P_EVEN_CHECK,
+    P_EVEN_DONE,
+    P_SLOT_WORDS,
+    P_BAND_OUT,
+    P_SLOT,
+    P_EARLY,
+    P_HAZARD,
+    P_WRITE
+  } plan_state_e;
+
+  // search registers of the planner
+  localparam int PLAN_WIDE_W = 32;
+  localparam int PLAN_BIT_W = 4;
+
   // input channels of a reader written by one older layer, and the group offset into its output
   localparam int OFFSET_W = CH_W - GROUP_SHIFT + 1;
 

@@ -35,57 +35,11 @@ module gw_seq_plan
     input logic check_last
 );
 
-  typedef enum logic [5:0] {
-    P_IDLE,
-    P_BASIC,
-    P_START,
-    P_MUL,
-    P_Q,
-    P_HQ,
-    P_ROW_TRY,
-    P_ROW_CHECK,
-    P_ROW_FIT,
-    P_CS,
-    P_UNIT,
-    P_K_TRY,
-    P_K_CHECK,
-    P_K_FIT,
-    P_K_MUL,
-    P_TS,
-    P_BAND,
-    P_BLOCK,
-    P_RUN_TRY,
-    P_RUN_CHECK,
-    P_FIRST,
-    P_RUN,
-    P_RUN_WORDS,
-    P_BYTES_TRY,
-    P_BYTES_CHECK,
-    P_BYTES_DONE,
-    P_SLOT_TRY,
-    P_SLOT_CHECK,
-    P_COUNT_TRY,
-    P_COUNT_CHECK,
-    P_EVEN_START,
-    P_EVEN_TRY,
-    P_EVEN_CHECK,
-    P_EVEN_DONE,
-    P_SLOT_WORDS,
-    P_BAND_OUT,
-    P_SLOT,
-    P_EARLY,
-    P_HAZARD,
-    P_WRITE
-  } state_e;
+  localparam int WIDE_W = PLAN_WIDE_W;
+  localparam int BIT_W = PLAN_BIT_W;
 
-  localparam int WIDE_W = 32;
-  localparam int BIT_W = 4;
-
-  // twice the old minimum, so that a slot channel fills one 64-beat write burst
-  localparam int SLOT_BYTES_TARGET = 2 * SLOT_BYTES_MIN;
-
-  state_e state;
-  state_e ret;
+  plan_state_e state;
+  plan_state_e ret;
 
   // the tag goes back through the register block, and bottom and right padding are in the shape
   /* verilator lint_off UNUSEDSIGNAL */
@@ -106,21 +60,29 @@ module gw_seq_plan
   logic is_1x1;
   logic is_dw;
   logic [CH_W-1:0] block_most;
-  logic [WIDE_W-1:0] q;
-  logic [WIDE_W-1:0] hq;
-  logic [WIDE_W-1:0] row_step;
-  logic [MAP_W-1:0] fit;
-  logic [WIDE_W-1:0] fit_pixels;
-  logic [WIDE_W-1:0] fit_words;
-  logic [WIDE_W-1:0] fit_rows;
-  logic [MAP_W-1:0] try_value;
-  logic [WIDE_W-1:0] try_pixels;
-  logic [WIDE_W-1:0] try_words;
-  logic [WIDE_W-1:0] try_rows;
-  logic [WIDE_W-1:0] unit;
   logic [MAP_W-1:0] rows_out;
-  logic [MAP_W-1:0] slot_cap;
-  logic [MAP_W-1:0] slot_count;
+
+  // step results
+  plan_t shape_plan;
+  logic short_band;
+  logic tall_blocks;
+  logic [MAP_W-1:0] conv_rows_needed;
+  logic [MAP_W-1:0] even_fit;
+  logic [ACT_AW-1:0] chan_stride;
+  logic [CH_W-1:0] block_chans;
+  logic [ACT_AW:0] tile_words;
+  logic [ADDR_W-1:0] band_pitch;
+  logic [ADDR_W-1:0] block_pitch;
+  logic [RUN_W-1:0] run_rows;
+  logic [RUN_W-1:0] first_run;
+  logic [ACT_AW-1:0] first_run_words;
+  logic [ADDR_W-1:0] first_run_pitch;
+  logic [ADDR_W-1:0] run_pitch;
+  logic [ACT_AW-1:0] run_words;
+  logic [SLOT_ROWS_W-1:0] slot_rows;
+  logic [OBUF_LAW:0] slot_words;
+  logic [ADDR_W-1:0] band_out_pitch;
+  logic [ADDR_W-1:0] slot_pitch;
 
   // byte ranges, worked out beside the tile plan
   logic ranges_start;
@@ -128,9 +90,6 @@ module gw_seq_plan
 
   logic handshake;
   logic alone;
-  logic [MAP_W-1:0] conv_rows_needed;
-  logic [MAP_W-1:0] band_fit;
-  logic tall_blocks;
 
   assign desc_ready = take || (state == P_IDLE && pop_enable && !alloc[next_layer[PLAN_W-1:0]]);
   assign handshake = desc_valid && desc_ready;
@@ -247,7 +206,7 @@ module gw_seq_plan
         end
 
         P_ROW_FIT: begin
-          if (fit < (d.pool ? MAP_W'(2) : MAP_W'(1)) || tall_blocks) begin
+          if (short_band || tall_blocks) begin
             block_mode <= 1'b1;
             whole_runs <= tall_blocks;
             mul_a <= WIDE_W'(chunk_chans(d.kernel));
@@ -431,7 +390,7 @@ module gw_seq_plan
         // the evened row count is written to the plan in this same cycle
         P_EVEN_DONE: begin
           mul_a <= WIDE_W'(pl.out_words);
-          mul_b <= CH_W'(fit) + 1'b1;
+          mul_b <= CH_W'(even_fit) + 1'b1;
           mul_acc <= '0;
           ret <= P_SLOT_WORDS;
           state <= P_MUL;
@@ -478,7 +437,6 @@ module gw_seq_plan
     end
   end
 
-  // plan fields and search registers, filled as the steps run
   assign is_1x1 = (d.kernel == KERNEL_1X1);
   assign is_dw = (d.kernel == KERNEL_DW3X3);
 
@@ -489,302 +447,94 @@ module gw_seq_plan
       && d.in_channels > CH_W'(LANES)) ? CH_W'(LANES) : d.in_channels;
   assign rows_out = d.pool ? (pl.band_rows >> 1) : pl.band_rows;
 
-  // A 1x1 layer of one output group whose band is cut short by the store words of all its
-  // channels takes channel blocks instead. Every line is still fetched once, and the taller
-  // band saves a request per channel and a pass over the weights for every band dropped.
-  // Such a layer is bound by its reads, so its first tile is read in full runs as well.
-  assign tall_blocks = is_1x1 && !block_mode && pl.groups == GROUP_W'(1)
-      && d.in_channels > CH_W'(CHUNK_1X1) && band_fit < pl.calc_height
-      && fit_pixels + WIDE_W'(pl.calc_width) <= WIDE_W'(ACC_PIXELS);
-
-  // tile rows of a band, clipped to the map
-  assign band_fit = d.pool ? {fit[MAP_W-1:1], 1'b0} : fit;
-
-  always_comb begin
-    logic [MAP_W+1:0] span;
-    span = is_1x1 ? (MAP_W + 2)'(band_fit) :
-        ((MAP_W + 2)'(band_fit) << d.stride2) + (MAP_W + 2)'(d.stride2 ? 1 : 2);
-    conv_rows_needed = (!is_1x1 && span >= (MAP_W + 2)'(d.in_height)) ? d.in_height : MAP_W'(span);
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       d <= '0;
-      pl <= '0;
-      q <= '0;
-      hq <= '0;
-      row_step <= '0;
-      fit <= '0;
-      fit_pixels <= '0;
-      fit_words <= '0;
-      fit_rows <= '0;
-      try_value <= '0;
-      try_pixels <= '0;
-      try_words <= '0;
-      try_rows <= '0;
-      unit <= '0;
-      slot_cap <= '0;
-      slot_count <= '0;
-    end else begin
-      case (state)
-        P_IDLE: begin
-          if (handshake && !take) begin
-            d <= desc;
-          end
-        end
-
-        P_BASIC: begin
-          pl <= '0;
-          pl.layer <= d.layer;
-          pl.kernel <= d.kernel;
-          pl.stride2 <= d.stride2;
-          pl.pool <= d.pool;
-          pl.pad_top <= d.pad_top;
-          pl.pad_left <= d.pad_left;
-          pl.zx <= d.zx;
-          pl.in_base <= d.in_base;
-          pl.in_ch_pitch <= d.in_ch_pitch;
-          pl.out_base <= d.out_base;
-          pl.out_row_pitch <= d.out_row_pitch;
-          pl.out_ch_pitch <= d.out_ch_pitch;
-          pl.wgt_base <= d.wgt_base;
-          pl.param_base <= d.param_base;
-          pl.in_width <= d.in_width;
-          pl.in_height <= d.in_height;
-          pl.in_channels <= d.in_channels;
-          pl.calc_width <= d.pool ? (d.out_width << 1) : d.conv_width;
-          pl.calc_height <= d.pool ? (d.out_height << 1) : d.conv_height;
-          pl.out_width <= d.out_width;
-          pl.line_words <= LINE_WORDS_W'(((MAP_W + 1)'(d.in_width) + (MAP_W + 1)'(31)) >> 5);
-          pl.out_words <= LINE_WORDS_W'(((MAP_W + 1)'(d.out_width) + (MAP_W + 1)'(31)) >> 5);
-          pl.groups <= is_dw ? GROUP_W'((d.in_channels + CH_W'(LANES - 1)) >> GROUP_SHIFT) : GROUP_W'(d.out_channels >> GROUP_SHIFT);
-          pl.line_pitch <= (is_1x1 && d.stride2) ? (d.in_row_pitch << 1) : d.in_row_pitch;
-        end
-
-        P_Q: begin
-          q <= mul_acc;
-          row_step <= is_1x1 ? mul_acc : (mul_acc << d.stride2);
-        end
-
-        P_HQ: begin
-          hq <= mul_acc;
-          fit <= '0;
-          fit_pixels <= '0;
-          fit_words <= is_1x1 ? '0 : (d.stride2 ? q : (q << 1));
-          fit_rows <= is_1x1 ? '0 : (d.stride2 ? WIDE_W'(1) : WIDE_W'(2));
-        end
-
-        // band rows: pixels fit the accumulators, the tile fits half the store
-        P_ROW_TRY: begin
-          try_value  <= fit | (MAP_W'(1) << bitpos);
-          try_pixels <= fit_pixels + (WIDE_W'(pl.calc_width) << bitpos);
-          try_words  <= fit_words + (row_step << bitpos);
-          try_rows   <= fit_rows + ((is_1x1 ? WIDE_W'(1) : (WIDE_W'(1) << d.stride2)) << bitpos);
-        end
-
-        P_ROW_CHECK: begin
-          if (try_value <= pl.calc_height && (is_dw || try_pixels <= WIDE_W'(ACC_PIXELS))
-              && ((!is_1x1 && try_rows >= WIDE_W'(d.in_height)) ? hq : try_words)
-              <= WIDE_W'(TILE_WORDS_MAX)) begin
-            fit <= try_value;
-            fit_pixels <= try_pixels;
-            fit_words <= try_words;
-            fit_rows <= try_rows;
-          end
-        end
-
-        P_ROW_FIT: begin
-          pl.band_rows <= band_fit;
-        end
-
-        // channel block, a multiple of the chunk
-        P_CS: begin
-          pl.chan_stride <= ACT_AW'(mul_acc);
-          pl.block_chans <= is_dw ? CH_W'(CHUNK_DW) : block_most;
-          unit <= is_1x1 ? ((mul_acc << 5) + (mul_acc << 2)) : (mul_acc << 2);
-        end
-
-        P_UNIT: begin
-          fit <= '0;
-          fit_words <= '0;
-        end
-
-        P_K_TRY: begin
-          try_value <= fit | (MAP_W'(1) << bitpos);
-          try_words <= fit_words + (unit << bitpos);
-        end
-
-        P_K_CHECK: begin
-          if (try_words <= WIDE_W'(TILE_WORDS_MAX)) begin
-            fit <= try_value;
-            fit_words <= try_words;
-          end
-        end
-
-        P_K_FIT: begin
-          logic [WIDE_W-1:0] chans;
-          chans = is_1x1 ? ((WIDE_W'(fit) << 5) + (WIDE_W'(fit) << 2)) : (WIDE_W'(fit) << 2);
-          pl.block_chans <= (chans >= WIDE_W'(block_most)) ? block_most : CH_W'(chans);
-        end
-
-        P_TS: begin
-          pl.tile_words <= (ACT_AW + 1)'(mul_acc);
-        end
-
-        P_BAND: begin
-          pl.band_pitch <= mul_acc;
-        end
-
-        // rows per run, at least RUN_BYTES_MIN where the rows are dense
-        P_BLOCK: begin
-          pl.block_pitch <= mul_acc;
-          fit <= '0;
-          fit_words <= '0;
-        end
-
-        P_RUN_TRY: begin
-          try_value <= fit | (MAP_W'(1) << bitpos);
-          try_words <= fit_words + (WIDE_W'(d.in_width) << bitpos);
-        end
-
-        P_RUN_CHECK: begin
-          logic [MAP_W-1:0] run;
-          logic [RUN_W-1:0] full_run;
-          run = fit;
-          if (try_words < WIDE_W'(RUN_BYTES_MIN)) begin
-            run = try_value;
-            fit <= try_value;
-            fit_words <= try_words;
-          end
-          full_run = (run >= MAP_W'((1 << RUN_W) - 1)) ? RUN_W'((1 << RUN_W) - 1) :
-              RUN_W'(run + 1'b1);
-          if (bitpos == '0) begin
-            pl.run_rows <= full_run;
-            pl.first_run <= whole_runs ? full_run :
-                is_1x1 ? RUN_W'(1) : RUN_W'(3) - RUN_W'(d.pad_top);
-            pl.first_run_words <= (is_1x1 ? '0 : ACT_AW'(pl.line_words) << !d.pad_top)
-                + ACT_AW'(pl.line_words);
-          end
-        end
-
-        P_FIRST: begin
-          pl.first_run_pitch <= mul_acc;
-        end
-
-        // output rows per slot, at most half a bank
-        P_RUN: begin
-          pl.run_pitch <= mul_acc;
-          if (whole_runs) begin
-            pl.first_run_pitch <= mul_acc;
-          end
-          fit <= '0;
-          fit_words <= '0;
-        end
-
-        // output rows per slot, enough to reach SLOT_BYTES_TARGET and at most half a bank
-        P_RUN_WORDS: begin
-          pl.run_words <= ACT_AW'(mul_acc);
-          if (whole_runs) begin
-            pl.first_run_words <= ACT_AW'(mul_acc);
-          end
-          fit <= '0;
-          fit_words <= '0;
-        end
-
-        P_BYTES_TRY: begin
-          try_value <= fit | (MAP_W'(1) << bitpos);
-          try_words <= fit_words + (WIDE_W'(d.out_width) << bitpos);
-        end
-
-        P_BYTES_CHECK: begin
-          if (try_words < WIDE_W'(SLOT_BYTES_TARGET)) begin
-            fit <= try_value;
-            fit_words <= try_words;
-          end
-        end
-
-        P_BYTES_DONE: begin
-          slot_cap <= (fit >= MAP_W'((1 << SLOT_ROWS_W) - 1)) ? MAP_W'((1 << SLOT_ROWS_W) - 1) :
-              fit + 1'b1;
-          fit <= '0;
-          fit_words <= '0;
-        end
-
-        P_SLOT_TRY: begin
-          try_value <= fit | (MAP_W'(1) << bitpos);
-          try_words <= fit_words + (WIDE_W'(pl.out_words) << bitpos);
-        end
-
-        P_SLOT_CHECK: begin
-          logic [SLOT_ROWS_W-1:0] rows;
-          rows = SLOT_ROWS_W'(fit);
-          if (try_words <= WIDE_W'(OBUF_BANK_WORDS / 2) && try_value <= rows_out
-              && try_value <= slot_cap) begin
-            rows = SLOT_ROWS_W'(try_value);
-            fit <= try_value;
-            fit_words <= try_words;
-          end
-          if (bitpos == '0) begin
-            pl.slot_rows <= rows;
-            pl.slot_words <= (try_words <= WIDE_W'(OBUF_BANK_WORDS / 2) && try_value <= rows_out
-                && try_value <= slot_cap) ?
-                (OBUF_LAW + 1)'(try_words) : (OBUF_LAW + 1)'(fit_words);
-            fit <= '0;
-            fit_words <= '0;
-          end
-        end
-
-        // slots of a band all but even, so that no short slot waits behind a full one
-        P_COUNT_TRY: begin
-          try_value <= fit | (MAP_W'(1) << bitpos);
-          try_words <= fit_words + (WIDE_W'(pl.slot_rows) << bitpos);
-        end
-
-        P_COUNT_CHECK: begin
-          if (try_words < WIDE_W'(rows_out)) begin
-            fit <= try_value;
-            fit_words <= try_words;
-          end
-        end
-
-        P_EVEN_START: begin
-          slot_count <= fit + 1'b1;
-          fit <= '0;
-          fit_words <= '0;
-        end
-
-        P_EVEN_TRY: begin
-          try_value <= fit | (MAP_W'(1) << bitpos);
-          try_words <= fit_words + (WIDE_W'(slot_count) << bitpos);
-        end
-
-        P_EVEN_CHECK: begin
-          if (try_words < WIDE_W'(rows_out)) begin
-            fit <= try_value;
-            fit_words <= try_words;
-          end
-        end
-
-        P_EVEN_DONE: begin
-          pl.slot_rows <= SLOT_ROWS_W'(fit + 1'b1);
-        end
-
-        P_SLOT_WORDS: begin
-          pl.slot_words <= (OBUF_LAW + 1)'(mul_acc);
-        end
-
-        P_BAND_OUT: begin
-          pl.band_out_pitch <= mul_acc;
-        end
-
-        // byte ranges
-        P_SLOT: begin
-          pl.slot_pitch <= mul_acc;
-        end
-
-        default: ;
-      endcase
+    end else if (state == P_IDLE && handshake && !take) begin
+      d <= desc;
     end
   end
+
+  // plan of the steps
+  always_comb begin
+    pl = shape_plan;
+    pl.chan_stride = chan_stride;
+    pl.block_chans = block_chans;
+    pl.tile_words = tile_words;
+    pl.band_pitch = band_pitch;
+    pl.block_pitch = block_pitch;
+    pl.run_rows = run_rows;
+    pl.first_run = first_run;
+    pl.first_run_words = first_run_words;
+    pl.first_run_pitch = first_run_pitch;
+    pl.run_pitch = run_pitch;
+    pl.run_words = run_words;
+    pl.slot_rows = slot_rows;
+    pl.slot_words = slot_words;
+    pl.band_out_pitch = band_out_pitch;
+    pl.slot_pitch = slot_pitch;
+  end
+
+  // shape and band search
+  gw_seq_plan_shape u_shape (
+      .clk(clk),
+      .rst_n(rst_n),
+      .state(state),
+      .bitpos(bitpos),
+      .mul_acc(mul_acc),
+      .desc(d),
+      .is_1x1(is_1x1),
+      .is_dw(is_dw),
+      .block_mode(block_mode),
+      .plan(shape_plan),
+      .short_band(short_band),
+      .tall_blocks(tall_blocks),
+      .conv_rows(conv_rows_needed)
+  );
+
+  // channel blocks
+  gw_seq_plan_block u_block (
+      .clk(clk),
+      .rst_n(rst_n),
+      .state(state),
+      .bitpos(bitpos),
+      .mul_acc(mul_acc),
+      .is_1x1(is_1x1),
+      .is_dw(is_dw),
+      .block_most(block_most),
+      .chan_stride(chan_stride),
+      .block_chans(block_chans)
+  );
+
+  // run, tile and slot sizing
+  gw_seq_plan_run u_run (
+      .clk(clk),
+      .rst_n(rst_n),
+      .state(state),
+      .bitpos(bitpos),
+      .mul_acc(mul_acc),
+      .is_1x1(is_1x1),
+      .whole_runs(whole_runs),
+      .in_width(d.in_width),
+      .out_width(d.out_width),
+      .pad_top(d.pad_top),
+      .line_words(shape_plan.line_words),
+      .out_words(shape_plan.out_words),
+      .rows_out(rows_out),
+      .tile_words(tile_words),
+      .band_pitch(band_pitch),
+      .block_pitch(block_pitch),
+      .run_rows(run_rows),
+      .first_run(first_run),
+      .first_run_words(first_run_words),
+      .first_run_pitch(first_run_pitch),
+      .run_pitch(run_pitch),
+      .run_words(run_words),
+      .slot_rows(slot_rows),
+      .slot_words(slot_words),
+      .band_out_pitch(band_out_pitch),
+      .slot_pitch(slot_pitch),
+      .fit(even_fit)
+  );
 
 endmodule

@@ -35,7 +35,8 @@ package gw_seq_pkg;
   // request sizes
   localparam int WGT_BLOCK_BYTES = WGT_BLOCK_WORDS * WORD_BYTES;
   localparam int PARAM_GROUP_BYTES = PARAM_GROUP_WORDS * WORD_BYTES;
-  localparam int RUN_BYTES_MIN = 512;
+  // a run fits one read burst at any byte offset
+  localparam int RUN_BYTES_MAX = RD_BURST_BEATS * AXI_STRB_W - (AXI_STRB_W - 1);
   localparam int SLOT_BYTES_MIN = 512;
 
   // channels per chunk

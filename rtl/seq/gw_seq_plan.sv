@@ -635,7 +635,7 @@ module gw_seq_plan
           pl.band_pitch <= mul_acc;
         end
 
-        // rows per run, at least RUN_BYTES_MIN where the rows are dense
+        // rows per run, at most RUN_BYTES_MAX and at least one row
         P_BLOCK: begin
           pl.block_pitch <= mul_acc;
           fit <= '0;
@@ -651,13 +651,12 @@ module gw_seq_plan
           logic [MAP_W-1:0] run;
           logic [RUN_W-1:0] full_run;
           run = fit;
-          if (try_words < WIDE_W'(RUN_BYTES_MIN)) begin
+          if (try_words <= WIDE_W'(RUN_BYTES_MAX)) begin
             run = try_value;
             fit <= try_value;
             fit_words <= try_words;
           end
-          full_run = (run >= MAP_W'((1 << RUN_W) - 1)) ? RUN_W'((1 << RUN_W) - 1) :
-              RUN_W'(run + 1'b1);
+          full_run = (run == '0) ? RUN_W'(1) : RUN_W'(run);
           if (bitpos == '0) begin
             pl.run_rows <= full_run;
             pl.first_run <= whole_runs ? full_run :

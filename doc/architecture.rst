@@ -519,10 +519,13 @@ sets the floor.
      - 1,591 cycles
      -
 
-A read run holds the fewest rows of a channel that reach 512 bytes (10 rows,
-560 bytes, at this width), which the DMA splits into a 32-beat and a 3- or
-4-beat burst. The 16 reads that may be outstanding then carry about 280 beats,
-just above the 270 that a 300-cycle read latency needs at 0.9 beats per cycle.
+A read run holds the most rows of a channel that fit one 32-beat read burst at
+any byte offset, which is 497 bytes (8 rows, 448 bytes, at this width). A run
+is then one burst of 28 or 29 beats, or two where it crosses a 4 KiB page. The
+16 reads that may be outstanding carry about 450 beats, well above the 270
+that a 300-cycle read latency needs at 0.9 beats per cycle. A run of 512
+bytes or more would go out as a full burst and a burst of a few beats, and half
+the outstanding reads would then carry only those few.
 A row can be computed only once the run holding it has arrived for all 16
 channels, so at the end of the layer the array finishes about one run set
 (16 runs) after the last read. The first tile of a layer starts its reads
@@ -537,7 +540,10 @@ writes that may be outstanding carry 392 beats against 319 at the longest
 response latency. Row-interleaved output writes 896-byte rows of 16 channels
 (56 beats). The start costs the first read latency and the first runs of the
 16 channels. The end costs the drain of the last slot and the last response
-latency in channel mode, or one row and one latency in row mode.
+latency in channel mode, or one row and one latency in row mode. Shorter slots
+at the end of a layer would shorten the drain, but their shorter write bursts
+leave W bound by the 8 outstanding writes while the array still runs at the
+read rate, so the last slots keep the planned size.
 
 Narrow 1×1 layers
 ~~~~~~~~~~~~~~~~~

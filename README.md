@@ -177,9 +177,9 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Measure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Array utilization, 3×3 stride 1, 56×56, 64 → 64 | ≥ 90% | 96.3% | `make perf` (`perf_conv3x3_56x56`) |
-| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 73.6% | `make perf` (`perf_dw_56x56`) |
-| Array utilization, the same layer into a row-interleaved output | ≥ 80% | 77.4% | `make perf` (`perf_dw_56x56_interleaved`) |
-| Array utilization, the depthwise layer with every read latency at 300 cycles | ≥ 80%, applied at the top of the latency range | 69.6% | `make perf` (`perf_dw_56x56_rd300`) |
+| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 76.4% | `make perf` (`perf_dw_56x56`) |
+| Array utilization, the same layer into a row-interleaved output | ≥ 80% | 78.9% | `make perf` (`perf_dw_56x56_interleaved`) |
+| Array utilization, the depthwise layer with every read latency at 300 cycles | ≥ 80%, applied at the top of the latency range | 74.6% | `make perf` (`perf_dw_56x56_rd300`) |
 | Gap, two independent 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_back_to_back`) |
 | Gap, chained 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_chain_56x56`) |
 | Gap, two depthwise 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_dw_back_to_back`) |
@@ -294,20 +294,30 @@ yet built, or a weakness found by review. Failing cases are also listed in
   the path that was worst before the registered reads-done flags. Synthesis
   slack is measured before placement, with no wires and an estimate for the
   buffering of high-fanout nets, so it is not a sign-off figure.
-- Depthwise 3×3 56×56 with 64 channels keeps the array 73.6% busy in planar
-  output (`perf_dw_56x56`) and 77.4% into a row-interleaved output
-  (`perf_dw_56x56_interleaved`), against the 80% target, and 69.6% with every
+- Depthwise 3×3 56×56 with 64 channels keeps the array 76.4% busy in planar
+  output (`perf_dw_56x56`) and 78.9% into a row-interleaved output
+  (`perf_dw_56x56_interleaved`), against the 80% target, and 74.6% with every
   read latency at 300 cycles (`perf_dw_56x56_rd300`, a measurement listed with
-  them). Every tile after a layer's first now starts with full read runs, and
-  output slots are written as soon as they are complete. A trace shows the
-  read channel at about 0.86 beats per cycle from the first read to the last,
-  with 16 reads outstanding 80% of the time, then about 400 cycles of compute
-  after the last read and, in planar output, a tail of about 1,250 cycles for
-  the last slot. Tapering the last read runs of a layer gave 73.9% and 77.5%
-  but raised the depthwise back-to-back gap to 38 cycles and slowed the 1×1
-  and concatenation gap cases, and runs of 18 rows gave 72.9% and 76.4%, so
-  neither was kept. The target has been attempted six times, so these are the
-  best figures that keep every other target.
+  them), all from `make perf`. Read runs now fit one read burst at any byte
+  offset (8 rows at this width), so every outstanding read carries 28 or 29
+  beats. The read channel is no longer short of reads in flight: a trace of
+  `perf_dw_56x56` shows R moving 12,680 beats between cycles 300 and 14,690,
+  about 0.88 beats per cycle against the 0.9 that the handshake stalls allow.
+  The rest of the 3,871 idle cycles are at the ends and on the write side. The
+  array is busy for 56 of the first 1,024 cycles, while the planner runs (194
+  cycles) and the first runs arrive. It waits 766 cycles for output buffer
+  space, because W moves at about the array's rate and a bank holds only two
+  slots of 14 rows. After the last read it computes the last run set (about
+  560 cycles) and then, in planar output, waits 1,160 cycles for the last slot
+  to drain (511 in row-interleaved output). Without that drain the planar
+  case would reach 82.2%. Writing
+  the last group of a layer in slots of 8 rows rather than 14 (28-beat write
+  bursts) kept 8 writes outstanding 38% of the time and gave 72.0%, 78.9% and
+  70.0%, raised the depthwise back-to-back gap to 23 cycles and slowed the 1×1
+  gap case, so it was not kept. Earlier attempts tapered the last read runs of
+  a layer (73.9% and 77.5%, with a back-to-back gap of 38 cycles) and used
+  runs of 18 rows (72.9% and 76.4%). The target has been attempted seven
+  times, so these are the best figures that keep every other target.
 - Layers that write channel slices of one row-interleaved tensor have
   overlapping byte ranges, so the second writes only after the first
   completes. The reader of such a tensor still starts on the row watermarks.

@@ -299,25 +299,27 @@ yet built, or a weakness found by review. Failing cases are also listed in
   (`perf_dw_56x56_interleaved`), against the 80% target, and 74.6% with every
   read latency at 300 cycles (`perf_dw_56x56_rd300`, a measurement listed with
   them), all from `make perf`. Read runs now fit one read burst at any byte
-  offset (8 rows at this width), so every outstanding read carries 28 or 29
-  beats. The read channel is no longer short of reads in flight: a trace of
-  `perf_dw_56x56` shows R moving 12,680 beats between cycles 300 and 14,690,
-  about 0.88 beats per cycle against the 0.9 that the handshake stalls allow.
-  The rest of the 3,871 idle cycles are at the ends and on the write side. The
-  array is busy for 56 of the first 1,024 cycles, while the planner runs (194
-  cycles) and the first runs arrive. It waits 766 cycles for output buffer
-  space, because W moves at about the array's rate and a bank holds only two
-  slots of 14 rows. After the last read it computes the last run set (about
-  560 cycles) and then, in planar output, waits 1,160 cycles for the last slot
-  to drain (511 in row-interleaved output). Without that drain the planar
-  case would reach 82.2%. Writing
-  the last group of a layer in slots of 8 rows rather than 14 (28-beat write
-  bursts) kept 8 writes outstanding 38% of the time and gave 72.0%, 78.9% and
-  70.0%, raised the depthwise back-to-back gap to 23 cycles and slowed the 1×1
-  gap case, so it was not kept. Earlier attempts tapered the last read runs of
-  a layer (73.9% and 77.5%, with a back-to-back gap of 38 cycles) and used
-  runs of 18 rows (72.9% and 76.4%). The target has been attempted seven
-  times, so these are the best figures that keep every other target.
+  offset (8 rows at this width), so a run is one burst of 28 or 29 beats
+  except where it crosses a 4 KiB page. The read channel is no longer short of
+  reads in flight. A trace of `perf_dw_56x56` (`+perf_trace`) shows R moving
+  its 12,680 beats between about cycle 300 and cycle 14,690, 0.88 beats per
+  cycle against the 0.9 that the handshake stalls allow. The other idle cycles
+  (3,871 in all) are at the ends and on the write side. The array is busy for
+  56 of the first 1,024 cycles, while the planner runs (194 cycles) and the
+  first runs arrive. It waits 766 cycles for output buffer space, because W
+  moves at about the array's rate and a bank holds only two slots of 14 rows.
+  After the last read it computes the last run set (about 560 cycles) and
+  then, in planar output, waits 1,160 cycles for the last slot to drain (511
+  in row-interleaved output). Up to the last beat the array is 82.2% busy.
+  Writing the last group of a layer in slots of 8 rows rather than 14 (28-beat
+  write bursts) kept 8 writes outstanding 38% of the time and gave 72.0%,
+  78.9% and 70.0%, raised the depthwise back-to-back gap to 23 cycles and
+  slowed the 1×1 gap case. Reading the last full run of a layer as two halves
+  of 4 rows gave 75.8%, 79.3% and 74.8%, with a planar drain of 1,278 cycles.
+  Neither was kept. Earlier attempts tapered the last read runs of a layer
+  (73.9% and 77.5%, with a back-to-back gap of 38 cycles) and used runs of 18
+  rows (72.9% and 76.4%). The target has been attempted seven times, so these
+  are the best figures that keep every other target.
 - Layers that write channel slices of one row-interleaved tensor have
   overlapping byte ranges, so the second writes only after the first
   completes. The reader of such a tensor still starts on the row watermarks.

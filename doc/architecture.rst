@@ -523,9 +523,9 @@ A read run holds the most rows of a channel that fit one 32-beat read burst at
 any byte offset, which is 497 bytes (8 rows, 448 bytes, at this width). A run
 is then one burst of 28 or 29 beats, or two where it crosses a 4 KiB page. The
 16 reads that may be outstanding carry about 450 beats, well above the 270
-that a 300-cycle read latency needs at 0.9 beats per cycle. A run of 512
-bytes or more would go out as a full burst and a burst of a few beats, and half
-the outstanding reads would then carry only those few.
+that a 300-cycle read latency needs at 0.9 beats per cycle. A run just over 512
+bytes, such as 10 rows at this width, goes out as a 32-beat and a 3- or 4-beat
+burst, so half the outstanding reads would carry only a few beats.
 A row can be computed only once the run holding it has arrived for all 16
 channels, so at the end of the layer the array finishes about one run set
 (16 runs) after the last read. The first tile of a layer starts its reads

@@ -54,7 +54,15 @@ module gw_nlu_seq_chk
     input logic draining,
     input logic quiet,
     input logic done_valid,
-    input logic [LAYER_W-1:0] done_layer
+    input logic [LAYER_W-1:0] done_layer,
+    input cause_e done_cause,
+
+    // abort against the descriptors held
+    input logic abort,
+    input logic [NLU_PLANS-1:0] alloc,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input nlu_desc_t [NLU_PLANS-1:0] descs
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   default clocking cb @(posedge clk);
@@ -133,6 +141,34 @@ module gw_nlu_seq_chk
 
   assert property (done_valid |-> done_layer == record_next);
 
+  // a descriptor that had left the queue when an abort came is CANCELLED only behind a failing one
+  logic [QUEUE_DEPTH-1:0] held_at_abort;
+  logic error_recorded;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      held_at_abort <= '0;
+      error_recorded <= 1'b0;
+    end else begin
+      if (done_valid) begin
+        held_at_abort[done_layer] <= 1'b0;
+        if (done_cause inside {CAUSE_SLVERR, CAUSE_DECERR}) begin
+          error_recorded <= 1'b1;
+        end
+      end
+      if (abort) begin
+        for (int p = 0; p < NLU_PLANS; p++) begin
+          if (alloc[p]) begin
+            held_at_abort[descs[p].layer] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assert property (done_valid && done_cause == CAUSE_CANCELLED && held_at_abort[done_layer]
+                   |-> error_recorded);
+
 endmodule
 
 bind gw_nlu_seq gw_nlu_seq_chk u_gw_nlu_seq_chk (
@@ -175,5 +211,9 @@ bind gw_nlu_seq gw_nlu_seq_chk u_gw_nlu_seq_chk (
     .draining(desc.draining),
     .quiet(quiet),
     .done_valid(desc.done_valid),
-    .done_layer(desc.done.layer)
+    .done_layer(desc.done.layer),
+    .done_cause(desc.done.cause),
+    .abort(desc.abort_req),
+    .alloc(alloc),
+    .descs(descs)
 );

@@ -234,6 +234,22 @@ specification is `doc/nlu/interface.rst` and its design
 well. Its unit testbenches are in `dv/nlu/unit/` (csr, seq, eval, datapath
 for the table and reduce units, out).
 
+Measured results of the nonlinear unit, under the convolution engine's test
+conditions (read and write-response latency 50 to 300 cycles per burst, every
+AXI handshake stalled with probability 0.1):
+
+| Measure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Cycles per beat of the busier channel, 56×56×64, SIGMOID and TANH at 8-bit and 16-bit output, both layouts | ≤ 1.25 | 1.129 to 1.173 | `make nlu-perf` (`nlu_perf_sigmoid*`, `nlu_perf_tanh*`) |
+| The same, SOFTMAX_C and SOFTMAX_S at 8-bit output, both layouts, and SOFTMAX_C at 16-bit output | ≤ 1.25 | 1.129 to 1.238 | `make nlu-perf` |
+| The same, SOFTMAX_S at 16-bit output, row-interleaved | ≤ 1.25 | 1.388 (missed, see the known issues) | `make nlu-perf` (`nlu_perf_softmax_s16_rows`) |
+| Idle cycles of the busier channel between back-to-back independent descriptors, beyond the first table fill | ≤ 64 | 0 to 1 | `make nlu-perf` (`nlu_perf_back_to_back_*`) |
+| Gap of a descriptor that reads the previous one's output | reported | 645 cycles | `make nlu-perf` (`nlu_perf_dependent`) |
+| Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
+| Outputs of every case within 1/2 + ε of the exact value | all | all | `make nlu-test` (checked when each case is generated) |
+| RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | NLU_COVERAGE | `make nlu-coverage` |
+| In-order completion | proof | bounded proof, 24 steps | `make formal` (`formal/nlu`) |
+
 ## Measured results
 
 Figures are from the listed make targets under the specification's test

@@ -241,7 +241,7 @@ AXI handshake stalled with probability 0.1):
 | Measure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Cycles per beat of the busier channel, 56×56×64, SIGMOID and TANH at 8-bit and 16-bit output, both layouts | ≤ 1.25 | 1.129 to 1.173 | `make nlu-perf` (`nlu_perf_sigmoid*`, `nlu_perf_tanh*`) |
-| The same, SOFTMAX_C and SOFTMAX_S at 8-bit output, both layouts, and SOFTMAX_C at 16-bit output | ≤ 1.25 | 1.129 to 1.238 | `make nlu-perf` |
+| The same, every other softmax case (SOFTMAX_C at both widths and SOFTMAX_S at 8-bit output in both layouts, SOFTMAX_S at 16-bit output planar) | ≤ 1.25 | 1.129 to 1.238 | `make nlu-perf` (`nlu_perf_softmax_*`) |
 | The same, SOFTMAX_S at 16-bit output, row-interleaved | ≤ 1.25 | 1.388 (missed, see the known issues) | `make nlu-perf` (`nlu_perf_softmax_s16_rows`) |
 | Idle cycles of the busier channel between back-to-back independent descriptors, beyond the first table fill | ≤ 64 | 0 to 1 | `make nlu-perf` (`nlu_perf_back_to_back_*`) |
 | Gap of a descriptor that reads the previous one's output | reported | 645 cycles | `make nlu-perf` (`nlu_perf_dependent`) |

@@ -493,7 +493,13 @@ cycles in a row. The records follow in push order, one a cycle.
      - CANCELLED
 
 A descriptor whose completion meets the abort can get either OK or ABORTED.
-``flush`` is pulsed after the last record.
+During an error drain the descriptors before the failing one keep getting
+their OK records as they complete, and the drain ends only once the failing
+descriptor is the oldest held and gw_dma and the sequencer have been idle for
+a few cycles. ``flush`` is pulsed after the last record. Besides the datapath
+it returns the sequencer's own state to reset: the output slot map, the table
+set owners, the pending write requests, the retirement counts and the walk,
+so that no slot or set held by a squashed command stays taken.
 
 Output unit
 -----------

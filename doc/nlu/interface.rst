@@ -525,10 +525,12 @@ A malformed push is refused as described above, and nothing is queued.
 An SLVERR or DECERR response on any beat of a burst fails the descriptor
 that issued the burst, with that cause. Descriptors pushed before it run to
 completion and get their own records. From the failing descriptor on, no new
-burst is issued, and the block drains: ``STATUS.DRAINING`` is set until
-every outstanding burst has returned its data or response. The failing
-descriptor then gets a record with its cause, and every later accepted
-descriptor, including those still in the queue, gets a CANCELLED record.
+burst is issued, and the block drains until every outstanding burst has
+returned its data or response and every descriptor before the failing one
+has its record. The failing descriptor then gets a record with its cause, and
+every later accepted descriptor, including those still in the queue, gets a
+CANCELLED record. ``STATUS.DRAINING`` is set from the error until the last
+record of the drain is written, and pushes are refused while it is set.
 Where several descriptors get errors, the earliest in push order is the
 failing one, and a later descriptor that saw an error of its own is
 CANCELLED.

@@ -249,7 +249,9 @@ Nonlinear unit
 --------------
 
 Rows N1 to N5 come from the review of the nonlinear unit's plan before its
-design. Their tests are case files in ``dv/nlu/tests/cases`` run by
+design, and rows N6 to N14 from the review of its flow-control rules as built
+(the input stream, the output slots, the pass order, squash and flush, and
+the error outcomes). Their tests are case files in ``dv/nlu/tests/cases`` run by
 ``make nlu-test``, the ``nlu_perf_*`` cases of ``make nlu-perf``, and the
 stage checks of ``make nlu-bound``.
 
@@ -315,3 +317,82 @@ stage checks of ``make nlu-bound``.
        table is enumerated and each multiply is a single rounding.
      - ``make nlu-bound``, which enumerates every table entry and every
        reciprocal mantissa and runs the evaluator's RTL against the model.
+   * - N6
+     - A slot hit two or three beats apart (row-interleaved SOFTMAX_S with
+       two channels of 16 pixels, or SOFTMAX_C 17 pixels wide) reads its sum
+       before the earlier beat's write, if the accumulator forwards only from
+       the beat just ahead, so a term is lost from the sum.
+     - high
+     - None needed in the RTL: the case runs bit-exact. The architecture's
+       text on forwarding was incomplete.
+     - ``sum_hazard`` (read latency of one cycle, no stalls).
+   * - N7
+     - SOFTMAX_S at 16-bit output on a row-interleaved 56×56×64 tensor takes
+       1.388 cycles per read beat against 1.25, because an OUT pass writes
+       twice what it reads and only the output held in the slots runs under
+       the next group's reads.
+     - high
+     - Not fixed. Interleaving a group's OUT commands with the next group's
+       SUM commands is the proposed fix. Listed in the known issues.
+     - ``nlu_perf_softmax_s16_rows`` (``make nlu-perf``), a known failure.
+   * - N8
+     - An error while all 16 output slots are reserved, then new pushes: the
+       slots and table sets of squashed commands would stay taken and the
+       new descriptors would wait forever.
+     - high
+     - None needed in the RTL: the flush returns the sequencer's slot map,
+       set owners and queues to reset. The architecture now says so.
+     - ``err_*`` and ``abort_*`` cases followed by more descriptors, and the
+       random runs with error and abort segments (``make nlu-test``).
+   * - N9
+     - A push accepted after ``STATUS.DRAINING`` fell but before the drain's
+       CANCELLED records were written would be cancelled or flushed.
+     - medium
+     - None needed in the RTL: draining stays high until the last record.
+       The specification now says so.
+     - ``unit-nlu-csr`` (commit point swept across the end of a drain) and
+       the testbench's push-after-error runs.
+   * - N10
+     - The error drain ending before a descriptor ahead of the failing one
+       has written its output, so that it gets OK without its output.
+     - medium
+     - None needed in the RTL: the drain ends only once the failing
+       descriptor is the oldest held. The architecture now says so.
+     - ``error_behind_reads_slverr``, ``error_behind_reads_decerr``.
+   * - N11
+     - An abort during an error drain marking a descriptor ahead of the
+       failing one ABORTED after it had completed and had its OK record.
+     - medium
+     - None needed in the RTL: records ahead of the failing one are written
+       as they complete during the drain, and only a completion that meets
+       the abort can get either outcome.
+     - The sequencer unit tests of an abort during an error drain
+       (``make unit-nlu-seq``). No top-level case combines the two, because
+       the model refuses timing-dependent cases.
+   * - N12
+     - A short descriptor between two long ones (56×56×64 SIGMOID, 1×1×1,
+       56×56×64 SIGMOID): the third waits for the first to retire every
+       command before its table fill starts, so the read channel idles about
+       300 cycles against the 64-cycle gap goal.
+     - medium
+     - Not fixed. A third table set, or a gap goal stated for such runs, is
+       the proposed fix. Listed in the known issues.
+     - No case yet. Listed as a weakness found by review.
+   * - N13
+     - At 16-bit output a softmax group sized by input bytes can need more
+       output slots than intended (a 1,025-byte plane takes two OUT commands
+       a channel), which slows but does not stop the block.
+     - low
+     - Not fixed. Listed in the known issues.
+     - No case yet.
+   * - N14
+     - In an abort that meets an error drain the ABORTED records ahead of the
+       failing one reach the register block first, so ``ERR_DESC`` shows the
+       first ABORTED descriptor for a few cycles before the failing one
+       replaces it.
+     - low
+     - Not fixed. Software reads ``ERR_DESC`` after ``STATUS.DRAINING``
+       falls, when it holds the failing descriptor. Listed in the known
+       issues.
+     - ``unit-nlu-csr`` checks the final value. No check of the cycles in
+       between.

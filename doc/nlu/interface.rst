@@ -555,7 +555,8 @@ descriptor of an error drain, with the address of one of its failing bursts,
 even when descriptors ahead of it got ABORTED records. In a drain without a
 bus error they log the first ABORTED record, and when every record of the
 drain is CANCELLED they stay zero. They are written with the logged
-descriptor's record.
+descriptor's record. They are final once ``STATUS.DRAINING`` has
+fallen.
 
 Outputs already written by a descriptor that does not complete OK are
 unspecified, and so is its saturation count. A CANCELLED record has a

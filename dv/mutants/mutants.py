@@ -7,6 +7,9 @@ draw: picks lines with shuf, an even share per unit and half in control
 run:  applies each row to a copy of the tree and runs the row's test. A row
       whose line has moved is applied where its old text is found nearest to
       the recorded line; a row whose old text is gone fails.
+
+--block nlu keeps the nonlinear unit's own table in dv/nlu/mutants, with its
+own units, tests and row ids.
 """
 
 import argparse
@@ -20,8 +23,9 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-TABLE = Path(__file__).with_name("mutants.tsv")
-DROPPED = Path(__file__).with_name("dropped.tsv")
+FOLDER = Path(__file__).parent
+TABLE = FOLDER / "mutants.tsv"
+DROPPED = FOLDER / "dropped.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 UNIT_TESTS = {
@@ -34,6 +38,28 @@ UNIT_TESTS = {
     "acc_buf": "unit-acc_buf",
     "post": "unit-post",
     "seq": "unit-seq",
+}
+UNIT_DIRS = {unit: f"rtl/{unit}" for unit in UNIT_TESTS}
+EXCLUDED = set()
+PREFIX = "M"
+LINT = ["-F", "rtl/gw.f", "--top", "gw_top"]
+TOP_RUNNER = "dv/run_tests.py"
+
+# the nonlinear unit's table, chosen with --block nlu
+NLU = {
+    "folder": ROOT / "dv" / "nlu" / "mutants",
+    "tests": {
+        "csr": "unit-nlu-csr",
+        "seq": "unit-nlu-seq",
+        "eval": "unit-nlu-eval",
+        "table": "unit-nlu-datapath",
+        "reduce": "unit-nlu-datapath",
+        "out": "unit-nlu-out",
+    },
+    "excluded": {"rtl/nlu/eval/gw_nlu_exp_tables.sv"},
+    "prefix": "N",
+    "lint": ["-F", "rtl/nlu/nlu.f", "--top", "gw_nlu_top"],
+    "runner": "dv/nlu/tb/run_nlu.py",
 }
 
 # fixed operator list, tried in this order on a drawn line
@@ -78,8 +104,10 @@ def candidates():
     pools = {}
     for unit in UNIT_TESTS:
         pools[unit] = {"control": [], "data": []}
-        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        for path in sorted((ROOT / UNIT_DIRS[unit]).glob("*.sv")):
             rel = path.relative_to(ROOT).as_posix()
+            if rel in EXCLUDED:
+                continue
             for number, text in enumerate(path.read_text().splitlines(), 1):
                 if SKIP.match(text) or not mutate(text):
                     continue
@@ -154,7 +182,7 @@ def draw(args):
                 old, new = mutate(text)
                 kind_seen = "control" if CONTROL.search(text) else "data"
                 rows.append({
-                    "id": f"M{next_id:02d}",
+                    "id": f"{PREFIX}{next_id:02d}",
                     "unit": unit_name,
                     "kind": kind_seen,
                     "file": rel,
@@ -209,7 +237,7 @@ def run_one(row, timeout):
     # slang elaborates the whole block in about a second, where a Verilator lint per row cost
     # more than the unit build; Verilator errors in the test's own build are caught below
     lint = subprocess.run(
-        ["slang", "--quiet", "-F", "rtl/gw.f", "--top", "gw_top"],
+        ["slang", "--quiet", *LINT],
         cwd=work, capture_output=True, text=True,
     )
     if lint.returncode != 0:
@@ -221,7 +249,7 @@ def run_one(row, timeout):
 
     test = row["test"]
     if test.startswith("top:"):
-        command = [sys.executable, "dv/run_tests.py", "--jobs", "1", test[4:]]
+        command = [sys.executable, TOP_RUNNER, "--jobs", "1", test[4:]]
     else:
         command = ["make", f"ROOT={work}", test]
     # rows run side by side under the runner's own job count, so each make starts afresh
@@ -245,7 +273,7 @@ def run_one(row, timeout):
 
 
 def listed(name):
-    return {line.split()[0] for line in Path(__file__).with_name(name).read_text().splitlines()
+    return {line.split()[0] for line in (FOLDER / name).read_text().splitlines()
             if line.strip() and not line.startswith("#")}
 
 
@@ -254,7 +282,7 @@ def prove_equivalent(row, work, mutated):
     proof.mkdir()
     shutil.copy2(ROOT / row["file"], proof / "gold.sv")
     shutil.copy2(mutated, proof / "gate.sv")
-    folder = Path(__file__).with_name("eqy")
+    folder = FOLDER / "eqy"
     env = dict(os.environ, TMPDIR="/tmp")
     if (folder / f"{row['id']}.eqy").exists():
         script = (folder / f"{row['id']}.eqy").read_text()
@@ -299,8 +327,24 @@ def run(args):
     return 1 if failed else 0
 
 
+def select(block):
+    global FOLDER, TABLE, DROPPED, UNIT_TESTS, UNIT_DIRS, EXCLUDED, PREFIX, LINT, TOP_RUNNER
+    if block == "engine":
+        return
+    FOLDER = NLU["folder"]
+    TABLE = FOLDER / "mutants.tsv"
+    DROPPED = FOLDER / "dropped.tsv"
+    UNIT_TESTS = NLU["tests"]
+    UNIT_DIRS = {unit: f"rtl/nlu/{unit}" for unit in UNIT_TESTS}
+    EXCLUDED = NLU["excluded"]
+    PREFIX = NLU["prefix"]
+    LINT = NLU["lint"]
+    TOP_RUNNER = NLU["runner"]
+
+
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", choices=["engine", "nlu"], default="engine")
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
@@ -311,6 +355,7 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.add_argument("--units", default="")
     args = parser.parse_args()
+    select(args.block)
     if args.command == "draw":
         draw(args)
         return 0

@@ -25,7 +25,7 @@ UNIT_TESTS :=
 -include dv/nlu/*.mk
 -include formal/formal.mk
 
-.PHONY: all ci lint elab test unit model-test top-test reduced-test soak accuracy perf coverage formal mutants \
+.PHONY: all ci lint elab test unit model-test top-test reduced-test soak accuracy perf coverage formal mutants nlu-mutants \
 	synth synth-timing pnr pnr-unit synth-reduced gate gate-test gate-test-x gate-reset clean
 
 all: ci
@@ -91,6 +91,9 @@ coverage:
 
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS)
+
+nlu-mutants:
+	$(PYTHON) dv/mutants/mutants.py --block nlu run --jobs $(JOBS)
 
 synth:
 	$(MAKE) -C syn synth

@@ -13,7 +13,7 @@ unit-nlu-datapath:
 	  --build-jobs 2 --top-module tb_nlu_datapath -Mdir $(NLU_DP_BUILD)/obj -o Vtb_nlu_datapath \
 	  rtl/pkg/gw_pkg.sv rtl/if/gw_fill_if.sv rtl/lib/gw_fifo.sv rtl/lib/gw_ram_rf.sv \
 	  -F rtl/nlu/pkg/pkg.f -F rtl/nlu/if/if.f -F rtl/nlu/table/table.f -F rtl/nlu/reduce/reduce.f \
-	  rtl/chk/gw_fifo_chk.sv -F rtl/nlu/chk/chk.f \
+	  rtl/chk/gw_fifo_chk.sv rtl/nlu/chk/gw_nlu_table_chk.sv rtl/nlu/chk/gw_nlu_reduce_chk.sv \
 	  $(NLU_DP_SRC)/tb_nlu_datapath.sv > $(NLU_DP_BUILD)/build.log 2>&1 \
 	  || (tail -40 $(NLU_DP_BUILD)/build.log; exit 1)
 	set -e; for seed in $(NLU_DP_SEEDS); do \

@@ -659,6 +659,10 @@ module tb_nlu_datapath;
            beat_queue.size(),
            sum_queue.size()
            ));
+
+      // The drivers can wait on a ready that never comes and would hold the join below, so the
+      // run ends at the watchdog instead.
+      $fatal(1, "FAIL: %0d errors", errors);
     end
     phase_abort = 1'b1;
     wait fork;

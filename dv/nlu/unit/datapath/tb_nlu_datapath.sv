@@ -105,6 +105,10 @@ module tb_nlu_datapath;
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, message);
+
+    // A fault that breaks every beat would spend the run formatting messages, so the run ends
+    // once enough errors are seen.
+    if (errors >= 1000) $fatal(1, "FAIL: %0d errors", errors);
   endfunction
 
   // state shared by the drivers, the monitors and the model

@@ -211,3 +211,137 @@ every bin as well.
    * - ``irq_cg``, at every change of an interrupt
      - ``irq_done`` and ``irq_error`` rising and falling under each enable
      - every case
+
+Mutants
+-------
+
+``dv/nlu/mutants/mutants.tsv`` holds 30 one-line faults of the unit. They are
+deliberate test faults, and each is applied to a copy of the tree, never to
+the design. The rows were drawn with ``dv/mutants/mutants.py --block nlu
+draw``, the engine's script working on this unit's table, folders and tests.
+The script draws the lines with ``shuf``, five in each of the six units below,
+and 15 of the 30 on lines that it counts as control logic (a line naming a
+valid, ready, state, count, flush or similar signal). Each fault is the first
+operator of the script's fixed list that applies to the line. The generated
+constant table ``rtl/nlu/eval/gw_nlu_exp_tables.sv`` is not drawn from. The
+rows are numbered N01 to N30, which keeps their work folders apart from the
+engine's rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Unit
+     - RTL
+     - Test
+   * - csr
+     - ``rtl/nlu/csr``
+     - ``unit-nlu-csr``
+   * - seq
+     - ``rtl/nlu/seq``
+     - ``unit-nlu-seq``
+   * - eval
+     - ``rtl/nlu/eval``
+     - ``unit-nlu-eval``
+   * - table
+     - ``rtl/nlu/table``
+     - ``unit-nlu-datapath``
+   * - reduce
+     - ``rtl/nlu/reduce``
+     - ``unit-nlu-datapath``
+   * - out
+     - ``rtl/nlu/out``
+     - ``unit-nlu-out``
+
+``make nlu-mutants`` runs the table with the engine's runner, which elaborates
+each mutated copy with slang from ``rtl/nlu/nlu.f`` before running the row's
+test. A row whose test is written ``top:NAME`` runs that case through
+``dv/nlu/tb/run_nlu.py``. The engine's rules apply unchanged. A failing test or
+a fired testbench watchdog kills a row, and a build error or a wall-clock
+time-out does not. A row whose line has moved is applied where its old text is
+found nearest to the recorded line. Rows leave the table only when they do not
+build or their line is gone, and are then kept in
+``dv/nlu/mutants/dropped.tsv``. Later draws only add rows. The proofs of
+equivalent rows are run from ``dv/nlu/mutants/equivalent.txt``, and waived
+rows are listed in ``dv/nlu/mutants/waived.txt``.
+
+Note that ``unit-nlu-seq`` passes a run that is listed in
+``dv/known_failures.txt`` (``nlu_seq_perf_wide``), so a fault that breaks only
+that run is not killed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Result
+     - Rows
+   * - Killed
+     - 26
+   * - Proved equivalent
+     - 2
+   * - Waived
+     - 2
+   * - Survived
+     - 0
+   * - Dropped
+     - 0
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Row
+     - Result
+     - Reason
+   * - N05
+     - equivalent
+     - ``bad_shape`` of ``gw_nlu_csr_check`` resets to one. The flag is
+       loaded in the first multiply step of every check and read only in the
+       compare step after it. ``dv/nlu/mutants/eqy/N05.ys`` leaves the flag
+       unmatched and proves the rest with Yosys's equivalence induction over
+       24 cycles, longer than any path from a state to a compare that skips
+       the load.
+   * - N09
+     - equivalent
+     - The cast of the one-bit ``per_row`` into ``chan_slot_step`` of
+       ``gw_nlu_seq_walk`` narrows from ``SLOT_W + 1`` to ``SLOT_W - 1``
+       bits. Both zero-extend the same bit, and
+       ``dv/nlu/mutants/eqy/N09.ys`` shows the elaborated netlists equal.
+   * - N08
+     - waived
+     - Neither reset nor flush clears the open-command, open-write and walked
+       counters of ``gw_nlu_seq_progress``. They are stale only while their
+       plan is free, and the allocation that sets the plan's ``alloc`` bit
+       clears them in the same cycle. Completion is gated by ``alloc``, and a
+       table set is held only for a plan allocated after the last flush.
+   * - N19
+     - waived
+     - ``word_high`` of ``gw_nlu_table`` is set instead of cleared when a
+       word is consumed with no new fill. It stays set only while no word is
+       held, every use of it is gated by ``word_valid``, and the next fill
+       clears it.
+
+By the reasoning in the table, neither waived row can change an output. A
+proof would need an invariant that holds while a plan or the word register is
+empty, which can last any number of cycles, so induction of bounded depth does
+not reach it. No PDR proof of these rows was run.
+
+Two testbench faults were found by the first run of the table. The
+``unit-nlu-datapath`` build read every checker of ``rtl/nlu/chk/chk.f``,
+including the sequencer's, which imports a package that the build does not
+read, so the target did not build. It now reads the table and reduce checkers
+only. Its phase watchdog reported a timed-out phase and then waited for the
+drivers, which can wait forever on a ready, so a hanging fault reached the
+wall-clock limit. The watchdog now ends the run, and so do 1,000 errors,
+because a fault that breaks every beat otherwise spends hours formatting
+messages. The counts above are from the table and reduce rows run after these
+changes, which alter only failing runs, and from the other rows run before
+them on their own testbenches.
+
+Every row builds its test afresh, and a Verilator build of a unit testbench
+takes from two minutes (``unit-nlu-out``) to about 15 minutes
+(``unit-nlu-csr``) on a machine shared with synthesis and layout runs. The
+first run of the whole table took 32 minutes with three rows at a time, while
+the ten table and reduce rows still failed to build within two minutes each, so
+a full run takes longer. ``nlu-mutants`` is therefore not one of the CI checks
+of ``make ci``. It is run as ``make nlu-mutants JOBS=3``.

@@ -333,10 +333,11 @@ read, so the target did not build. It now reads the table and reduce checkers
 only. Its phase watchdog reported a timed-out phase and then waited for the
 drivers, which can wait forever on a ready, so a hanging fault reached the
 wall-clock limit. The watchdog now ends the run, and so do 1,000 errors,
-because a fault that breaks every beat otherwise spends hours formatting
-messages. The counts above are from the table and reduce rows run after these
-changes, which alter only failing runs, and from the other rows run before
-them on their own testbenches.
+because a fault that breaks every beat otherwise kept the run formatting
+messages for more than six minutes without reaching the watchdog. The counts
+above are from the table and reduce rows run after these changes, which alter
+only failing runs, and from the other rows run before them on their own
+testbenches.
 
 Every row builds its test afresh, and a Verilator build of a unit testbench
 takes from two minutes (``unit-nlu-out``) to about 15 minutes

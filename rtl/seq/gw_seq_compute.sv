@@ -242,6 +242,9 @@ module gw_seq_compute
       ramp_shift <= '0;
       ramp_full <= 1'b0;
       row <= '0;
+      // synthesis maps the zero load of C_LAYER as x & ~x on some bits of the old value, so
+      // the register is reset to be known in a netlist started from X
+      band_row_addr <= '0;
     end else begin
       slot_push <= 1'b0;
       if (seg_ready) begin

@@ -129,12 +129,17 @@ or a missing report.
 | gw_seq | gw_seq_track, _fetch, _write, _compute, _act, _plan, _hazard | the connecting logic of gw_seq |
 | gw_act_buf | gw_act_buf_store, _plan, _issue, gw_act_buf_line | its own logic, 4,594 cells including the segment queue |
 | gw_pe_array | gw_pe_lane | the weight-set select and tag pipeline, 5,639 cells |
-| gw_dma | gw_dma_rd_flat, gw_dma_wr_beats, _range, _resp, _pack, gw_dma_wr_src_flat | the error arbiter of gw_dma, and the own logic of gw_dma_wr with its W data queue (29,819 cells) |
+| gw_dma | gw_dma_rd_flat, gw_dma_wr_beats, _range, _resp, _pack, gw_dma_wr_src_flat, gw_dma_wr_queue_flat | the error arbiter of gw_dma, and the own logic of gw_dma_wr without its W data queue (3,708 cells, `make synth-reduced`) |
 | gw_post | gw_post_lane, gw_post_params_flat, gw_post_obuf_flat | its own logic |
 | gw_csr, gw_wgt, gw_mult_bank, gw_acc_buf | the `_flat` wrapper of each | nothing |
 
-gw_dma_wr is split because it is 59,285 cells as a whole. The logic left out
-has no flat boundary of its own, and gw_top only wires the units together.
+gw_dma_wr is split because it is 59,285 cells as a whole. Its W data queue is
+an instance of the library FIFO gw_fifo (32 entries of 148 bits, 26,111 cells
+in `make synth-reduced`) and is laid out through gw_dma_wr_queue_flat. A
+wrapper of a library module names the wrapped module and the folder of its
+package in `syn/units.mk`. The rest of the own logic of gw_dma_wr (its job,
+range, command and burst queues) has no flat boundary of its own, and gw_top
+only wires the units together.
 
 The units laid out so far have every net routed and no router DRC violation,
 and none has negative setup or hold slack at WC or BC at 2,083 ps.
@@ -165,8 +170,10 @@ through it at both corners.
 Runtimes are from a machine shared with other jobs (load average about 13).
 `make pnr` as a whole has not been run. gw_csr_flat and gw_dma_rd_flat were
 stopped in their first pass of detailed routing after about two and a half
-hours, to free memory for other checks, so they have no figure. The other 14
-units have not been laid out (see the known issues).
+hours, to free memory for other checks, so they have no figure.
+gw_dma_wr_queue_flat (26,160 cells after synthesis in `make pnr-unit`) was
+still in detailed routing after two and a half hours and has no figure yet.
+The other 14 units have not been laid out (see the known issues).
 
 ## Measured results
 
@@ -233,11 +240,13 @@ gw_seq_write. `syn/timing_summary.py`
 prints these figures and fails when a section of the report is missing or the
 slack is negative.
 
-`make synth-reduced` was run on the current RTL (58 minutes, 3.2 GB). Its
+`make synth-reduced` was run on the RTL before the split of gw_seq_plan into
+its steps and the reset of the compute walker's band row address (58 minutes,
+3.2 GB). Its
 worst path before placement, 556.3 ps, runs through 35 cells from the hazard
 index of gw_seq_hazard to the state of gw_seq_plan.
 
-Gate level, on the netlist of `make synth-reduced` of the current RTL:
+Gate level, on the netlist of `make synth-reduced` of that RTL:
 
 | Check | Result | Target that measured it |
 |---|---|---|
@@ -253,16 +262,18 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built, or a weakness found by review. Failing cases are also listed in
 `dv/known_failures.txt`, so they run in every `make test` without failing it.
 
-- `make pnr` has laid out 9 of the 25 layout units and has not been run as a
+- `make pnr` has laid out 9 of the 26 layout units and has not been run as a
   whole. All nine pass. gw_acc_buf_flat passes with 0.7 ps of BC hold slack
   after routing. The other units, among them the RAM macro units
   gw_act_buf_store, gw_wgt_flat and gw_post_obuf_flat, have no layout yet.
   gw_csr_flat and gw_dma_rd_flat (about 34,000 and 32,000 cells) needed 7.5 to
-  8 GB each in detailed routing and were stopped before it ended. On the
+  8 GB each in detailed routing and were stopped before it ended.
+  gw_dma_wr_queue_flat, the W data queue, has not finished its first run. On the
   shared machine a unit of 7,000 cells took 2 h 18 min, so the whole list
   takes well over ten hours. Six passing units were laid out with the old 20
   ps minimum input delay, and four before their latest RTL changes (see
-  above). The logic of gw_seq, gw_act_buf, gw_pe_array, gw_dma, gw_dma_wr and
+  above). gw_seq_plan, now split into its steps, and gw_seq_compute, with its
+  band row address reset, have not been laid out. The logic of gw_seq, gw_act_buf, gw_pe_array, gw_dma, gw_dma_wr and
   gw_post outside their layout units has no layout of its own. No release is
   declared while `make pnr` does not pass.
 - Two weaknesses of the layout setup have not been looked into. The BC library
@@ -274,20 +285,26 @@ yet built, or a weakness found by review. Failing cases are also listed in
   before repair after CTS, which suggests a deeper clock tree there.
 - The gate-level layer test (`make gate-test`) starts every flop at zero.
   Started from X with the platform's cell models (`make gate-test-x`), the
-  same layer fails on the netlist of the current RTL: the AW address of the
-  first write burst (between cycles 300 and 400) is unknown, and the testbench
-  stops after 20 writes to unknown addresses (5 minutes 11 seconds, 8.8 GB).
-  The same failure was traced on the netlist of commit f63742f, where bit 30
-  of the AW address was unknown from cycle 394 and no control output was
-  unknown up to cycle 407. The bit comes from the compute walker's
-  `band_row_addr` and `row_addr_out`, which never become known, although the
-  RTL writes them before it reads them. The column count of the beat issue had
-  the same problem, because synthesis mapped its load of zero as x & ~x on the
-  old value, so it now has a reset. The DMA write packer's `occupied` count
-  also goes unknown one cycle after reset, through a cell whose two inputs can
-  never both be 1. These are losses of X precision in the netlist, not
-  registers read before they are written, but only the column count has been
-  shown to be one. The reset check from X (`make gate-reset`) passes.
+  same layer fails on the netlist of the RTL before the reset of the compute
+  walker's band row address: the AW address of the first write burst (between
+  cycles 300 and 400) is unknown, and the testbench stops after 20 writes to
+  unknown addresses (5 minutes 11 seconds, 8.8 GB). The cause was traced with
+  the unit netlists of gw_seq_compute and gw_dma_wr_pack from the flow's Yosys
+  step, simulated in the same testbench from X with the cell models and with
+  the rest of the block as an RTL-level Yosys netlist. Synthesis maps the load
+  of zero of `band_row_addr` in the walker's layer state as x & ~x on the old
+  value of bit 27 (an OA21 cell whose inputs are the bit and, through an OR3,
+  its inverse), so the bit never becomes known, and `row_addr_out`, which is
+  loaded from it, carries the X into the slot row address. The column count of
+  the beat issue had the same loss. `band_row_addr` now has a reset, and with
+  it the same mixed simulation passes the layer in 535 cycles, with both
+  registers and the DMA write packer's `occupied` count known from reset on.
+  The earlier report of `occupied` going unknown one cycle after reset does not
+  appear with the unit netlist of the packer, and no RTL change was made
+  there. A netlist of the current RTL has not been run at gate level yet
+  (`make synth-reduced`, then `make gate-test-x`, `make gate-test` and
+  `make gate-reset`). The reset check from X (`make gate-reset`) passes on the
+  earlier netlist.
 - `make synth` was last run on commit fba211f, before the resets of control
   registers, the abort fix and the channel blocks of narrow 1×1 layers. The
   reset added to the cursor registers of gw_seq_write puts one more gate on

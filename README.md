@@ -297,8 +297,9 @@ yet built, or a weakness found by review. Failing cases are also listed in
   its inverse), so the bit never becomes known, and `row_addr_out`, which is
   loaded from it, carries the X into the slot row address. The column count of
   the beat issue had the same loss. `band_row_addr` now has a reset, and with
-  it the same mixed simulation passes the layer in 535 cycles, with both
-  registers and the DMA write packer's `occupied` count known from reset on.
+  it the same mixed simulation passes the layer in 535 cycles. `band_row_addr`
+  and the DMA write packer's `occupied` count are then known from reset on,
+  and `row_addr_out` from its first load.
   The earlier report of `occupied` going unknown one cycle after reset does not
   appear with the unit netlist of the packer, and no RTL change was made
   there. A netlist of the current RTL has not been run at gate level yet

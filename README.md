@@ -291,7 +291,8 @@ yet built, or a weakness found by review. Failing cases are also listed in
   unknown addresses (5 minutes 11 seconds, 8.8 GB). The cause was traced with
   the unit netlists of gw_seq_compute and gw_dma_wr_pack from the flow's Yosys
   step, simulated in the same testbench from X with the cell models and with
-  the rest of the block as an RTL-level Yosys netlist. Synthesis maps the load
+  the rest of the block as an RTL-level Yosys netlist, a run that no make
+  target repeats. Synthesis maps the load
   of zero of `band_row_addr` in the walker's layer state as x & ~x on the old
   value of bit 27 (an OA21 cell whose inputs are the bit and, through an OR3,
   its inverse), so the bit never becomes known, and `row_addr_out`, which is

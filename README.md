@@ -434,6 +434,45 @@ yet built, or a weakness found by review. Failing cases are also listed in
   channels (1.356 against 1.364). Issuing a group's OUT commands between the
   next group's MAX and SUM commands has not been tried. SOFTMAX_C on a planar
   tensor meets the goal at 1.238 since the slot count went from 8 to 16.
+- The nonlinear unit has no layout and no gate-level check. `make pnr` does
+  not include it, and neither the one-layer gate-level test nor the reset
+  check from X has been written for gw_nlu_top. Its register-file macros
+  (fakeregfile) have no simulation model, because the platform's Verilog
+  models of them use single-port pin names that do not match their Liberty
+  files. The block is therefore not part of any release.
+- The nonlinear unit's in-order completion is proved to 24 steps only
+  (`make formal`, `formal/nlu`). PDR and k-induction with queue-entry
+  invariants did not finish within 10 to 25 minutes. The completion of an
+  abort or an error drain is not in the proof.
+- The error bound of the nonlinear unit rests on enumeration for the tables
+  and the reciprocal (`make nlu-bound` runs every table entry and every
+  mantissa through the RTL), but the four product steps of the exponential
+  and the ratio stage are single roundings whose RTL is compared with the
+  model on samples only (200,935 exponential arguments and 200,720 ratio
+  cases per seed), because their inputs are 82 and 52 bits wide. Every output
+  of every top-level case is also compared bit for bit with the model.
+- The nonlinear unit's mutant table (`make nlu-mutants`, 30 rows: 26
+  killed, 2 proved equivalent, 2 waived) is not run in CI, because one run
+  took 32 minutes with three rows at a time, most of it Verilator builds of
+  the register block's testbench. The two waived rows (`dv/nlu/mutants/`)
+  need an invariant that the bounded induction of the equivalence scripts
+  does not reach, and no PDR proof was tried.
+- Review finding N12: a short descriptor between two long ones (56×56×64
+  SIGMOID, 1×1×1, 56×56×64 SIGMOID) leaves the read channel idle for about
+  300 cycles, because the third descriptor's table fill waits until the
+  first has retired every command. The gap goal of 64 cycles holds for
+  back-to-back descriptors that each run longer than a table fill. No case
+  measures it yet.
+- Review finding N13: at 16-bit output a softmax group is sized by its input
+  bytes, so a plane of just over 1 KiB takes two OUT commands per channel and
+  more output slots than intended. This costs throughput only.
+- Review finding N14: in an abort that meets an error drain, ``ERR_DESC``
+  names the first ABORTED descriptor for a few cycles before the failing
+  descriptor's record replaces it. It is final once `STATUS.DRAINING` falls.
+- `nlu_rand_s1113` (a soak seed, not in `make nlu-test`) draws a write SLVERR
+  and a write DECERR range on one byte in a chain-error segment, which the
+  model refuses because the cause would depend on timing. The random draw
+  should keep error ranges apart.
 - Layers that write channel slices of one row-interleaved tensor have
   overlapping byte ranges, so the second writes only after the first
   completes. The reader of such a tensor still starts on the row watermarks.

@@ -466,7 +466,7 @@ yet built, or a weakness found by review. Failing cases are also listed in
 - Review finding N13: at 16-bit output a softmax group is sized by its input
   bytes, so a plane of just over 1 KiB takes two OUT commands per channel and
   more output slots than intended. This costs throughput only.
-- Review finding N14: in an abort that meets an error drain, ``ERR_DESC``
+- Review finding N14: in an abort that meets an error drain, `ERR_DESC`
   names the first ABORTED descriptor for a few cycles before the failing
   descriptor's record replaces it. It is final once `STATUS.DRAINING` falls.
 - `nlu_rand_s1113` (a soak seed, not in `make nlu-test`) draws a write SLVERR

@@ -181,8 +181,11 @@ Runtimes are from a machine shared with other jobs (load average about 13).
 stopped in their first pass of detailed routing after about two and a half
 hours, to free memory for other checks, so they have no figure.
 gw_dma_wr_queue_flat (26,160 cells after synthesis in `make pnr-unit`) was
-still in detailed routing after two and a half hours and has no figure yet.
-The other 14 units have not been laid out (see the known issues).
+killed in detailed routing at about 8 GB after about an hour and a half of
+it, and gw_post_params_flat was stopped in its first optimization pass of
+detailed routing (2,814 violations after the initial pass) after an hour and
+a half, both to free memory for other checks, so neither has a figure. The
+other 13 units have not been laid out (see the known issues).
 
 ## Nonlinear unit
 
@@ -350,12 +353,15 @@ yet built, or a weakness found by review. Failing cases are also listed in
   gw_act_buf_store, gw_wgt_flat and gw_post_obuf_flat, have no layout yet.
   gw_csr_flat and gw_dma_rd_flat (about 34,000 and 32,000 cells) needed 7.5 to
   8 GB each in detailed routing and were stopped before it ended.
-  gw_dma_wr_queue_flat, the W data queue, has not finished its first run. On the
+  gw_dma_wr_queue_flat and gw_post_params_flat were stopped in detailed
+  routing without a result (see above). On the
   shared machine a unit of 7,000 cells took 2 h 18 min, so the whole list
   takes well over ten hours. Six passing units were laid out with the old 20
   ps minimum input delay, and four before their latest RTL changes (see
-  above). gw_seq_plan, now split into its steps, and gw_seq_compute, with its
-  band row address reset, have not been laid out. The logic of gw_seq, gw_act_buf, gw_pe_array, gw_dma, gw_dma_wr and
+  above). gw_seq_plan, now split into its steps and with read runs of one
+  burst, and gw_seq_compute, with its band row address reset, have not been
+  laid out since. The logic of gw_seq, gw_act_buf, gw_pe_array, gw_dma,
+  gw_dma_wr and
   gw_post outside their layout units has no layout of its own. No release is
   declared while `make pnr` does not pass.
 - Two weaknesses of the layout setup have not been looked into. The BC library

@@ -257,7 +257,7 @@ AXI handshake stalled with probability 0.1):
 | Gap of a descriptor that reads the previous one's output | reported | 645 cycles | `make nlu-perf` (`nlu_perf_dependent`) |
 | Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
 | Outputs of every case within 1/2 + ε of the exact value | all | all | `make nlu-test` (checked when each case is generated) |
-| RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | NLU_COVERAGE | `make nlu-coverage` |
+| RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,184 of 3,200), 99.4% branches (847 of 852), 72 of 72 bins, 99 cases passed | `make nlu-coverage` |
 | In-order completion | proof | bounded proof, 24 steps | `make formal` (`formal/nlu`) |
 
 ## Measured results

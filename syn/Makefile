@@ -39,7 +39,7 @@ synth-timing:
 	  echo "synth-timing: no netlist or libraries for $$results" >&2; exit 1; \
 	fi; \
 	mkdir -p "$$reports" && rm -f "$$reports/synth_timing.rpt" && \
-	TIMING_LIBS="$$libs" TIMING_NETLIST="$$results/1_2_yosys.v" \
+	TIMING_TOP=$(call flow_var,DESIGN_NAME) TIMING_LIBS="$$libs" TIMING_NETLIST="$$results/1_2_yosys.v" \
 	TIMING_SDC=$(SYN_DIR)/constraints.sdc TIMING_REPORT="$$reports/synth_timing.rpt" \
 	sta -no_init -exit $(SYN_DIR)/timing.tcl > "$$reports/synth_timing.log" && \
 	python3 $(SYN_DIR)/timing_summary.py "$$reports/synth_timing.rpt"

@@ -2,7 +2,7 @@ foreach lib $::env(TIMING_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(TIMING_NETLIST)
-link_design gw_top
+link_design $::env(TIMING_TOP)
 read_sdc $::env(TIMING_SDC)
 
 # The reset net has no buffers before placement and fans out to every control

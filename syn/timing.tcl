@@ -11,7 +11,7 @@ set_false_path -from [get_ports rst_n]
 
 set report [open $::env(TIMING_REPORT) w]
 
-# cells, area and macros
+# cells, area and macros (RAM and register-file macros)
 set cells 0
 set macros 0
 set area 0.0
@@ -22,7 +22,7 @@ foreach cell [sta::network_leaf_instances] {
   }
   incr cells
   set area [expr {$area + [get_property $lib_cell area]}]
-  if {[string match "fakeram*" [get_property $lib_cell name]]} {
+  if {[string match "fake*" [get_property $lib_cell name]]} {
     incr macros
   }
 }

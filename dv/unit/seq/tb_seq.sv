@@ -1415,6 +1415,21 @@ module tb_seq;
           exp_flushes = 0;
         end
       end
+      // a 1x1 reader of a channel slice of a taller producer, whose channel span alone
+      // makes the reader's input overlap the producer's output
+      35: begin
+        desc_t d;
+        d = make_desc(0, KERNEL_3X3, 16, 40, 32, 32, 0, 0, 4'b1111, 0);
+        d.out_base = 32'h0a00_0005;
+        d.out_row_pitch = 32'd512;
+        d.out_ch_pitch = 32'd16;
+        descs.push_back(d);
+        d = make_desc(1, KERNEL_1X1, 16, 40, 32, 16, 0, 0, 4'b0000, 0);
+        d.in_base = 32'h0a00_0005 + 16 * 16;
+        d.in_row_pitch = 32'd512;
+        d.in_ch_pitch = 32'd16;
+        descs.push_back(d);
+      end
       default: ;
     endcase
     while (exp_cause.size() < descs.size()) exp_cause.push_back(CAUSE_OK);

@@ -2,7 +2,7 @@ ROOT ?= $(abspath .)
 
 SEQ_BUILD := $(ROOT)/build/seq/unit
 SEQ_BUILD_JOBS ?= 8
-SEQ_TESTS ?= 0 2 3 4 9 10 11 12 13 14 15 16 20 21 22 23 24 25 26 27 28 29 30 31 32 33 34
+SEQ_TESTS ?= 0 2 3 4 9 10 11 12 13 14 15 16 20 21 22 23 24 25 26 27 28 29 30 31 32 33 34 35
 
 SEQ_SOURCES := \
 	-F $(ROOT)/rtl/pkg/pkg.f \

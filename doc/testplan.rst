@@ -545,3 +545,9 @@ expose is proved equivalent by the script named in
 ``dv/mutants/equivalent.txt``, which the runner executes. At most two
 survivors are waived, in ``dv/mutants/waived.txt`` with their reasons.
 
+
+Mutant M35 (the channel term of a reader's input span in gw_seq_hazard) was
+killed by sequencer unit test 28 until read runs were sized to one read burst.
+With the shorter runs the reader in test 28 no longer reaches the producer's
+output before the producer completes, so the mutant survived. Unit test 35, a
+1×1 reader of a channel slice of a 40-row producer, kills it again.

@@ -259,6 +259,16 @@ AXI handshake stalled with probability 0.1):
 | Outputs of every case within 1/2 + ε of the exact value | all | all | `make nlu-test` (checked when each case is generated) |
 | RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,184 of 3,200), 99.4% branches (847 of 852), 72 of 72 bins, 99 cases passed | `make nlu-coverage` |
 | In-order completion | proof | bounded proof, 24 steps | `make formal` (`formal/nlu`) |
+| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 631.0 ps (27 cells, table beat valid to the row maximum of gw_nlu_reduce) | `make synth-nlu` |
+| Netlist: cells, area, RAM and register-file macros | none | 443,107 cells, 95,283 µm², 120 macros | `make synth-nlu` |
+
+`make synth-nlu` ran on commit 4545117 (62 minutes, 1.4 GB), whose output
+buffer had 8 slots. The RTL since then has 16 output slots (8 more
+fakeram7_64x256 banks), the row-interleaved softmax group sizing and the
+sequencer's checker assertion, and has not been synthesized. The timing
+summary of that run counted only the RAM macros, and the 120 above (8 RAM,
+112 register-file) are from the same netlist with the register files counted
+as well. As for the engine, slack before placement is not a sign-off figure.
 
 ## Measured results
 

@@ -265,10 +265,10 @@ AXI handshake stalled with probability 0.1):
 `make synth-nlu` ran on commit 4545117 (62 minutes, 1.4 GB), whose output
 buffer had 8 slots. The RTL since then has 16 output slots (8 more
 fakeram7_64x256 banks), the row-interleaved softmax group sizing and the
-sequencer's checker assertion, and has not been synthesized. The timing
-summary of that run counted only the RAM macros, and the 120 above (8 RAM,
-112 register-file) are from the same netlist with the register files counted
-as well. As for the engine, slack before placement is not a sign-off figure.
+sequencer's checker assertion, and has not been synthesized. The macros are
+8 RAM banks and 112 register files, counted when the timing step was run
+again on that netlist after its macro count was extended to register files.
+As for the engine, slack before placement is not a sign-off figure.
 
 ## Measured results
 

@@ -66,16 +66,17 @@ and ports, and gw_top contains nothing of it.
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-Yices and ABC, eqy, and Python 3.11 with NumPy, onnx, onnxruntime and pytest
-(`dv/requirements.txt`). The flow targets also need OpenROAD-flow-scripts at
+Yices and ABC, eqy, and Python 3.11 with NumPy, mpmath, onnx, onnxruntime and
+pytest (`dv/requirements.txt`). The flow targets also need OpenROAD-flow-scripts at
 `$FLOW_HOME` and Icarus Verilog 13. The test command is
 
     make ci
 
-which runs `lint`, `test`, `elab`, `coverage`, `formal` and `mutants`, up to
-`CI_JOBS` (default 4) of them at a time. The top-level cases of `test` run
-once, in the coverage build, and `make coverage` reports each case's result as
-well as the coverage. The other parts of `test` (`CI_TEST` in the Makefile) run
+which runs `lint`, `test`, `elab`, `coverage`, `nlu-coverage`, `formal` and
+`mutants`, up to `CI_JOBS` (default 4) of them at a time. The top-level cases
+of `test` and of the nonlinear unit's `nlu-test` run once, in the coverage
+builds, and `make coverage` and `make nlu-coverage` report each case's result
+as well as the coverage. The other parts of `test` (`CI_TEST` in the Makefile) run
 on their own. `bash .ci/run` installs any missing system packages with apt and
 the Python packages into `build/venv`, and then runs `make ci`. It uses nothing
 from the home folder.

@@ -84,7 +84,7 @@ from the home folder.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the block, with and without the checkers. Waivers are in `rtl/lint/gw.vlt`, each with its reason. |
-| `make test` | unit testbenches, model self-checks, every top-level case through `dv/run_tests.py` including 64 constrained-random seeds (`rand_s1` to `rand_s64`), and the four-lane cases (`make reduced-test`), and the nonlinear unit's `nlu-model-test`, `nlu-bound` and `nlu-test` |
+| `make test` | unit testbenches, model self-checks, every top-level case through `dv/run_tests.py` including 64 constrained-random seeds (`rand_s1` to `rand_s64`), the four-lane cases (`make reduced-test`), and the nonlinear unit's `nlu-model-test`, `nlu-bound` and `nlu-test` |
 | `make soak` | 200 constrained-random seeds from 1000 (`SOAK_SEEDS`, `SOAK_BASE`), at full size or with `SOAK_CONFIG=reduced` on the reduced build, not part of CI |
 | `make elab` | Yosys reads the whole block and checks for latches, loops, undriven and multiply driven nets |
 | `make coverage` | every top-level case and the accuracy layers in a coverage build, with line and branch coverage of `rtl/` against 90% and every declared covergroup bin hit |

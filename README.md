@@ -289,8 +289,8 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Gap, two 1×1 14×14 layers of eight groups | ≤ 64 cycles | 0 | `make perf` (`perf_param_gap_1x1`) |
 | Gap, reader of a tensor written by two layers | ≤ 64 cycles | 0 | `make perf` (`perf_concat_gap`) |
 | Accuracy, 40 layers against onnxruntime float Conv, within 1 LSB | ≥ 99.5% | 100% (71,960 outputs) | `make accuracy` |
-| RTL line coverage, top-level cases | ≥ 90% | 98.9% (3,251 of 3,288) | `make coverage` |
-| RTL branch coverage, top-level cases | ≥ 90% | 97.3% (1,229 of 1,263) | `make coverage` |
+| RTL line coverage, top-level cases | ≥ 90% | 98.9% (3,316 of 3,353) | `make coverage` |
+| RTL branch coverage, top-level cases | ≥ 90% | 97.3% (1,232 of 1,266) | `make coverage` |
 | Covergroup bins of the test plan | all declared bins | 118 of 118 | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 527.7 ps | `make synth` |
@@ -501,12 +501,13 @@ yet built, or a weakness found by review. Failing cases are also listed in
   if the fetch walker merged the requests of a block's channels into one.
   Narrow inputs that are not dense, or read at stride 2, still take one burst
   per row.
-- `bash .ci/run` takes more than its aim of 30 minutes. The last run took 37
-  minutes 22 seconds on this 8-core machine while two synthesis runs went on
-  beside it, and an earlier run with nothing else running took 32 minutes 28
-  seconds. The coverage build and its 286 top-level cases (37 minutes in the
-  last run) are the longest check. A run with the coverage build and
-  simulations on all eight cores was slower, so that change was not kept.
+- `bash .ci/run` takes more than its aim of 30 minutes. The last run, with
+  the nonlinear unit's checks, took 45 minutes 34 seconds on this 8-core
+  machine, for its first 13 minutes beside another CI run. The engine's
+  coverage build and its 286 top-level cases (45 minutes in that run) are the
+  longest check, and the nonlinear unit's coverage cases took 19 minutes
+  beside it. A run with the coverage build and simulations on all eight cores
+  was slower, so that change was not kept.
 - The formal proofs are bounded (11 to 14 steps for the DMA, 20 and 26 for
   completion order) except the 4 KiB rule and the read and write burst counts.
   They reach one whole request of each kind and two queued layers, but not a

@@ -553,7 +553,7 @@ assertions on and a random initial state. Case names carry the prefix
      - Every case file of ``dv/nlu/tests/cases`` through
        ``dv/nlu/model/gen.py``, random seeds ``nlu_rand_s1`` to
        ``nlu_rand_s32`` of 16 descriptors each, the drawn runs kept in
-       ``dv/nlu/tb/drawn`` (``nlu_drawn_NAME``), and the directed tests
+       ``dv/nlu/tests/cases/drawn`` (``nlu_drawn_NAME``), and the directed tests
        ``dir_nlu_TEST_sN``. A missing case folder fails.
    * - ``make nlu-perf``
      - The perf cases (``--perf``).
@@ -561,7 +561,7 @@ assertions on and a random initial state. Case names carry the prefix
      - ``nlu-test`` in the coverage build (``--coverage``).
 
 A random run that finds a failure is kept as its drawn file in
-``dv/nlu/tb/drawn``, because a later change of the random classes draws
+``dv/nlu/tests/cases/drawn``, because a later change of the random classes draws
 another run from the same seed. The testbench wrote these files, and the
 model turns them into stimulus files at every run.
 

@@ -33,7 +33,7 @@ FUNCTIONS = {"sigmoid": 0, "tanh": 1, "softmax_c": 2, "softmax_s": 3}
 LAYOUTS = {"planar": 0, "rows": 1}
 WAIVERS = Path(__file__).with_name("coverage_waivers.txt")
 # random runs kept as drawn, because their drawing changed after they found a failure
-DRAWN = Path(__file__).with_name("drawn")
+DRAWN = Path(__file__).resolve().parents[1] / "tests" / "cases" / "drawn"
 
 
 def perf_cases():

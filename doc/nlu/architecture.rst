@@ -145,12 +145,23 @@ row, so lane j of the k-th beat of a row holds row byte 16·k + j, and
    * - ``out16``, ``q``, ``zy``
      - Output format of an OUT command.
 
-The softmax passes of one descriptor follow this order, where g is a group:
-MAX(0), SUM(0), then for every later group MAX(g), OUT(g − 1), SUM(g), and
-last OUT(G − 1). Groups alternate between the two slot sets. The order gives
-the reciprocals of a group the length of the next group's MAX pass to finish
-before its OUT pass arrives, and it keeps a set's OUT pass ahead of the next
-MAX pass that starts the same set again.
+The softmax passes of one descriptor follow this order, where g is a group
+and G the number of groups: MAX(0), SUM(0), then for every later group MAX(g)
+followed by OUT(g − 1) and SUM(g) side by side, and last OUT(G − 1) alone.
+Groups alternate between the two slot sets. After the last MAX(g) command,
+gw_nlu_seq issues the next command of whichever of OUT(g − 1) and SUM(g) has
+issued fewer input bytes since, and the OUT command on a tie. Each pass keeps
+its own command order, and once one pass has issued its last command the other
+finishes alone. MAX(g + 1) is issued only after the last commands of both.
+
+The two passes of a phase use different slot sets. Running them side by side
+lets the writes of OUT(g − 1), which at 16-bit output carry twice the bytes of
+its reads, share the channels with the reads of SUM(g). The reciprocals of a
+group still have the length of the next group's MAX pass to finish before its
+OUT pass arrives, and a set's OUT pass still ends before the MAX pass that
+starts the same set again. Commands reach the datapath and retire in issue
+order, so a SUM command issued between two OUT commands also retires between
+them.
 
 A beat of a SUM or OUT command reads its slot's maximum, a beat of an OUT
 command also its slot's reciprocal, and the datapath holds such a beat until
@@ -454,6 +465,8 @@ next group's reads. On the 56×56×64 tensor of the performance figure at
 and SOFTMAX_S on row-interleaved tensors 1.388 (``make nlu-perf``).
 
 An ELEM or OUT command takes the lowest free output slot when it is issued.
+When no slot is free and the next command is an OUT command, the SUM pass
+beside it waits too, because commands are issued in order.
 Its write request waits for the command's retirement and, when an older
 descriptor still held overlaps its output range, for that descriptor's
 completion. Write requests are issued in retirement order. The slot is freed

@@ -94,6 +94,57 @@ module gw_nlu_seq_chk
       32'(issue.cmd.rows) * 32'(out_row_words) <= OSLOT_WORDS);
   assert property (issue_fire |-> issue.has_write == (issue.cmd.pass inside {PASS_ELEM, PASS_OUT}));
 
+  // softmax pass order: after MAX(g), OUT(g - 1) and SUM(g) issue in turn by input bytes
+  logic [1:0] out_pending;
+  logic out_due;
+  logic sum_due;
+  logic [31:0] out_issued;
+  logic [31:0] sum_issued;
+  logic [31:0] issue_bytes;
+
+  assign issue_bytes = 32'(issue.cmd.rows) * 32'(issue.cmd.row_bytes);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      out_pending <= '0;
+      out_due <= 1'b0;
+      sum_due <= 1'b0;
+      out_issued <= '0;
+      sum_issued <= '0;
+    end else if (issue_fire) begin
+      case (issue.cmd.pass)
+        PASS_MAX: begin
+          if (issue.cmd.group_last) begin
+            out_due <= out_pending != '0;
+            sum_due <= 1'b1;
+            out_issued <= '0;
+            sum_issued <= '0;
+          end
+        end
+        PASS_SUM: begin
+          sum_issued <= sum_issued + issue_bytes;
+          if (issue.cmd.group_last) begin
+            sum_due <= 1'b0;
+            out_pending <= out_pending + 1'b1;
+          end
+        end
+        PASS_OUT: begin
+          out_issued <= out_issued + issue_bytes;
+          if (issue.cmd.group_last) begin
+            out_due <= 1'b0;
+            out_pending <= out_pending - 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assert property (issue_fire && out_due && sum_due |->
+      (issue.cmd.pass == PASS_OUT) == (out_issued <= sum_issued));
+  assert property (issue_fire && (out_due || sum_due) |-> issue.cmd.pass inside {PASS_SUM, PASS_OUT});
+  assert property (issue_fire && issue.cmd.pass == PASS_OUT |-> out_pending != '0);
+
   // a slot is taken only while free, and by the command that names it
   assert property (slot_take |-> !slot_busy[slot_next]);
   assert property (slot_take |-> issue_fire && issue.cmd.oslot == slot_next);

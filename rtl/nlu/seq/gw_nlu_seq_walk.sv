@@ -40,10 +40,11 @@ module gw_nlu_seq_walk
     W_GROUP,
     W_SLOTS,
     W_PASS,
-    W_SIZE,
-    W_STRIDE,
     W_RUN
   } state_e;
+
+  // lead of the OUT pass over the SUM pass in input bytes, one command of either at most
+  localparam int LEAD_W = PIECE_W + 1;
 
   state_e state;
   logic [LAYER_W-1:0] walk_layer;
@@ -91,58 +92,36 @@ module gw_nlu_seq_walk
   logic sset_next;
   group_t cur;
   group_t prev;
-  group_t group;
-  logic cur_valid;
   logic prev_valid;
   logic cur_more;
   logic [MAP_W:0] group_rows;
   logic [COUNT_W-1:0] group_chans;
 
-  // pass
+  // passes: ELEM, MAX and SUM on the main cursor, OUT on its own
   nlu_pass_e pass;
-  logic use_prev;
-  logic wide_out;
-  logic [RUN_W-1:0] run_bytes;
-  logic [COUNT_W-1:0] inner_count;
-  logic [COUNT_W-1:0] outer_count;
-  logic [ADDR_W-1:0] inner_in_pitch;
-  logic [ADDR_W-1:0] inner_out_pitch;
-  logic [ADDR_W-1:0] outer_in_pitch;
-  logic [ADDR_W-1:0] outer_out_pitch;
-  logic [SLOT_W:0] inner_slot_step;
-  logic [SLOT_W:0] outer_slot_step;
-  logic [ADDR_W-1:0] base_in;
-  logic [ADDR_W-1:0] base_out;
-  logic piece;
-  logic [PIECE_W-1:0] piece_bytes;
-  logic [WPR_W-1:0] rows_cmd;
-  logic [ADDR_W-1:0] step_in;
-  logic [ADDR_W-1:0] step_out;
-  logic [SLOT_W:0] step_slot;
-  logic [RUN_W:0] out_run_bytes;
-  logic [WPR_W-1:0] out_run_words;
+  logic main_on;
+  logic out_on;
+  logic main_setup;
+  logic out_setup;
+  logic main_step;
+  logic out_step;
+  logic main_busy;
+  logic out_busy;
+  logic main_valid;
+  logic out_valid;
+  logic main_last;
+  logic out_last;
+  logic [PIECE_W-1:0] main_bytes;
+  logic [PIECE_W-1:0] out_bytes;
+  issue_t main_issue;
+  issue_t out_issue;
 
-  // cursor
-  logic [ADDR_W-1:0] cur_in;
-  logic [ADDR_W-1:0] cur_out;
-  logic [ADDR_W-1:0] row_in;
-  logic [ADDR_W-1:0] row_out;
-  logic [ADDR_W-1:0] outer_in;
-  logic [ADDR_W-1:0] outer_out;
-  logic [SLOT_W:0] row_slot;
-  logic [SLOT_W:0] outer_slot;
-  logic [COUNT_W-1:0] inner_left;
-  logic [COUNT_W-1:0] outer_left;
-  logic [RUN_W-1:0] run_left;
-  logic first;
-
-  // command of this cycle
-  logic [ROWS_W-1:0] cmd_rows;
-  logic [ROW_BYTES_W-1:0] cmd_bytes;
-  logic piece_end;
-  logic inner_end;
-  logic outer_end;
-  logic pass_end;
+  // interleave: OUT input bytes less SUM input bytes less one, so the sign picks OUT on a tie
+  logic signed [LEAD_W-1:0] lead;
+  logic pick_out;
+  logic pick_valid;
+  logic pick_last;
+  logic phase_end;
   logic needs_slot;
   logic start;
 
@@ -224,8 +203,6 @@ module gw_nlu_seq_walk
     end
   end
 
-  assign group = use_prev ? prev : cur;
-
   // largest group under the byte limit, one bit a cycle
   assign fit_max = per_lane ? (SLOT_W + 1)'(band) : (SLOT_W + 1)'(GROUP_CHANS);
   assign fit_unit = per_lane ? RUN_W'(pixel_row_bytes) : RUN_W'(plane_bytes);
@@ -233,62 +210,80 @@ module gw_nlu_seq_walk
   assign fit_bytes_try = fit_bytes + ((RUN_W + SLOT_W + 1)'(fit_unit) << fit_bit);
   assign fit_fits = fit_try <= fit_max && fit_bytes_try <= (RUN_W + SLOT_W + 1)'(GROUP_BYTES_WIDE);
 
-  // pass geometry
-  assign out_run_bytes = (RUN_W + 1)'(run_bytes) << wide_out;
-  // only read when the run fits one slot, so the low bits hold the whole count
-  assign out_run_words = WPR_W'(out_run_bytes[RUN_W:5]) + WPR_W'(out_run_bytes[4:0] != '0);
+  // pass cursors
+  assign main_setup = (state == W_PASS) && main_on;
+  assign out_setup = (state == W_PASS) && out_on;
+
+  gw_nlu_seq_cursor u_main_cursor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .walk_layer(walk_layer),
+      .d(d),
+      .mode(mode),
+      .inner_rows(inner_rows),
+      .per_lane(per_lane),
+      .tensor_bytes(tensor_bytes),
+      .row_slot_step(row_slot_step),
+      .chan_slot_step(chan_slot_step),
+      .setup(main_setup),
+      .setup_pass(pass),
+      .setup_group(cur),
+      .step(main_step),
+      .busy(main_busy),
+      .valid(main_valid),
+      .last(main_last),
+      .in_bytes(main_bytes),
+      .issue(main_issue)
+  );
+
+  gw_nlu_seq_cursor u_out_cursor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .walk_layer(walk_layer),
+      .d(d),
+      .mode(mode),
+      .inner_rows(inner_rows),
+      .per_lane(per_lane),
+      .tensor_bytes(tensor_bytes),
+      .row_slot_step(row_slot_step),
+      .chan_slot_step(chan_slot_step),
+      .setup(out_setup),
+      .setup_pass(PASS_OUT),
+      .setup_group(prev),
+      .step(out_step),
+      .busy(out_busy),
+      .valid(out_valid),
+      .last(out_last),
+      .in_bytes(out_bytes),
+      .issue(out_issue)
+  );
 
   // command of this cycle
-  assign needs_slot = (pass == PASS_ELEM) || (pass == PASS_OUT);
-  assign piece_end = !piece || run_left <= RUN_W'(piece_bytes);
-  assign inner_end = piece_end && (piece ? inner_left == COUNT_W'(1)
-      : inner_left <= COUNT_W'(rows_cmd));
-  assign outer_end = outer_left == COUNT_W'(1);
-  assign pass_end = inner_end && outer_end;
-  assign cmd_rows = piece ? ROWS_W'(1)
-      : (inner_left > COUNT_W'(rows_cmd)) ? ROWS_W'(rows_cmd) : ROWS_W'(inner_left);
-  assign cmd_bytes = !piece ? ROW_BYTES_W'(run_bytes)
-      : (run_left > RUN_W'(piece_bytes)) ? ROW_BYTES_W'(piece_bytes) : ROW_BYTES_W'(run_left);
-  assign issue_fire = (state == W_RUN) && issue_ready && !squash[walk_layer]
+  assign pick_out = out_valid && (!main_valid || lead[LEAD_W-1]);
+  assign pick_valid = pick_out || main_valid;
+  assign pick_last = pick_out ? out_last : main_last;
+  assign needs_slot = pick_out || (pass == PASS_ELEM);
+  assign issue_fire = (state == W_RUN) && pick_valid && issue_ready && !squash[walk_layer]
       && (!needs_slot || slot_free);
   assign slot_take = issue_fire && needs_slot;
+  assign main_step = issue_fire && !pick_out;
+  assign out_step = issue_fire && pick_out;
+  assign phase_end = issue_fire && pick_last && (pick_out ? !main_busy : !out_busy);
 
   always_comb begin
-    issue = '0;
-    issue.plan = plan;
-    issue.has_write = needs_slot;
-
-    issue.rd.client = CLIENT_ACT;
-    issue.rd.layer = walk_layer;
-    issue.rd.base = cur_in;
-    issue.rd.row_bytes = cmd_bytes;
-    issue.rd.rows = cmd_rows;
-    issue.rd.pitch = inner_in_pitch;
-    issue.rd.dest = '0;
-
-    issue.cmd.layer = walk_layer;
-    issue.cmd.pass = pass;
-    issue.cmd.tset = walk_layer[0];
-    issue.cmd.sset = group.sset;
-    issue.cmd.per_lane = per_lane;
-    issue.cmd.group_first = first;
-    issue.cmd.group_last = pass_end;
-    issue.cmd.slot_base = row_slot[SLOT_W-1:0];
-    issue.cmd.slot_step = inner_slot_step;
-    issue.cmd.group_slots = group.slots;
-    issue.cmd.rows = cmd_rows;
-    issue.cmd.row_bytes = cmd_bytes;
+    issue = pick_out ? out_issue : main_issue;
     issue.cmd.oslot = slot_next;
-    issue.cmd.out16 = d.out16;
-    issue.cmd.q = d.q;
-    issue.cmd.zy = d.zy;
+  end
 
-    issue.wr.layer = walk_layer;
-    issue.wr.base = cur_out;
-    issue.wr.row_bytes = cmd_bytes << d.out16;
-    issue.wr.rows = cmd_rows;
-    issue.wr.pitch = inner_out_pitch;
-    issue.wr.src = '0;
+  // interleave
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || state == W_PASS) begin
+      lead <= -LEAD_W'(1);
+    end else if (issue_fire && main_valid && out_valid) begin
+      lead <= pick_out ? lead + LEAD_W'(out_bytes) : lead - LEAD_W'(main_bytes);
+    end
   end
 
   // walk
@@ -300,11 +295,10 @@ module gw_nlu_seq_walk
       walk_done_plan <= '0;
       sset_next <= 1'b0;
       pass <= PASS_ELEM;
-      use_prev <= 1'b0;
-      cur_valid <= 1'b0;
+      main_on <= 1'b0;
+      out_on <= 1'b0;
       prev_valid <= 1'b0;
       cur_more <= 1'b0;
-      first <= 1'b0;
     end else begin
       walk_done <= 1'b0;
       case (state)
@@ -357,10 +351,10 @@ module gw_nlu_seq_walk
           chans_left <= COUNT_W'(d.channels);
           next_in <= '0;
           next_out <= '0;
-          cur_valid <= 1'b0;
           prev_valid <= 1'b0;
-          use_prev <= 1'b0;
           pass <= d.func[1] ? PASS_MAX : PASS_ELEM;
+          main_on <= 1'b1;
+          out_on <= 1'b0;
           state <= W_GROUP;
         end
 
@@ -370,7 +364,6 @@ module gw_nlu_seq_walk
           cur.rows <= group_rows;
           cur.chans <= group_chans;
           cur.sset <= sset_next;
-          cur_valid <= 1'b1;
           sset_next <= !sset_next;
           next_in <= next_in + group_in_step;
           next_out <= next_out + group_out_step;
@@ -398,148 +391,31 @@ module gw_nlu_seq_walk
           state <= W_PASS;
         end
 
-        W_PASS: begin
-          wide_out <= d.out16 && ((pass == PASS_ELEM) || (pass == PASS_OUT));
-          base_in <= d.in_base + group.in_offset;
-          base_out <= d.out_base + group.out_offset;
-          outer_in_pitch <= '0;
-          outer_out_pitch <= '0;
-          outer_slot_step <= '0;
-          outer_count <= COUNT_W'(1);
-          case (mode)
-            WALK_RUN: begin
-              run_bytes <= tensor_bytes;
-              inner_count <= COUNT_W'(1);
-              inner_in_pitch <= ADDR_W'(tensor_bytes);
-              inner_out_pitch <= ADDR_W'(tensor_bytes) << d.out16;
-              inner_slot_step <= '0;
-            end
-            WALK_PLANE: begin
-              run_bytes <= RUN_W'(group.rows) * RUN_W'(d.width);
-              inner_count <= group.chans;
-              inner_in_pitch <= d.in_ch_pitch;
-              inner_out_pitch <= d.out_ch_pitch;
-              inner_slot_step <= chan_slot_step;
-            end
-            default: begin
-              run_bytes <= RUN_W'(d.width);
-              if (inner_rows) begin
-                inner_count <= COUNT_W'(group.rows);
-                inner_in_pitch <= d.in_row_pitch;
-                inner_out_pitch <= d.out_row_pitch;
-                inner_slot_step <= row_slot_step;
-                outer_count <= group.chans;
-                outer_in_pitch <= d.in_ch_pitch;
-                outer_out_pitch <= d.out_ch_pitch;
-                outer_slot_step <= chan_slot_step;
-              end else begin
-                inner_count <= group.chans;
-                inner_in_pitch <= d.in_ch_pitch;
-                inner_out_pitch <= d.out_ch_pitch;
-                inner_slot_step <= chan_slot_step;
-                outer_count <= COUNT_W'(group.rows);
-                outer_in_pitch <= d.in_row_pitch;
-                outer_out_pitch <= d.out_row_pitch;
-                outer_slot_step <= row_slot_step;
-              end
-            end
-          endcase
-          state <= W_SIZE;
-        end
+        W_PASS: state <= W_RUN;
 
-        W_SIZE: begin
-          piece <= out_run_bytes > (RUN_W + 1)'(PIECE_BYTES);
-          piece_bytes <= wide_out ? PIECE_W'(PIECE_BYTES / 2) : PIECE_W'(PIECE_BYTES);
-          rows_cmd <= (out_run_bytes > (RUN_W + 1)'(PIECE_BYTES)) ? WPR_W'(1) : rows_per_slot(
-              out_run_words
-          );
-          state <= W_STRIDE;
-        end
-
-        W_STRIDE: begin
-          step_in <= ADDR_W'(rows_cmd) * inner_in_pitch;
-          step_out <= ADDR_W'(rows_cmd) * inner_out_pitch;
-          step_slot <= (SLOT_W + 1)'(rows_cmd) * inner_slot_step;
-          cur_in <= base_in;
-          cur_out <= base_out;
-          row_in <= base_in;
-          row_out <= base_out;
-          outer_in <= base_in;
-          outer_out <= base_out;
-          row_slot <= '0;
-          outer_slot <= '0;
-          inner_left <= inner_count;
-          outer_left <= outer_count;
-          run_left <= run_bytes;
-          first <= 1'b1;
-          state <= W_RUN;
-        end
-
+        // softmax passes: MAX(0), SUM(0), then MAX(g) and OUT(g - 1) beside SUM(g), and OUT(G - 1)
         W_RUN: begin
-          if (issue_fire) begin
-            first <= 1'b0;
-            if (!piece_end) begin
-              cur_in   <= cur_in + ADDR_W'(piece_bytes);
-              cur_out  <= cur_out + ADDR_W'(PIECE_BYTES);
-              run_left <= run_left - RUN_W'(piece_bytes);
-            end else if (!inner_end) begin
-              cur_in <= row_in + step_in;
-              row_in <= row_in + step_in;
-              cur_out <= row_out + step_out;
-              row_out <= row_out + step_out;
-              row_slot <= row_slot + step_slot;
-              inner_left <= inner_left - COUNT_W'(rows_cmd);
-              run_left <= run_bytes;
-            end else if (!outer_end) begin
-              cur_in <= outer_in + outer_in_pitch;
-              row_in <= outer_in + outer_in_pitch;
-              outer_in <= outer_in + outer_in_pitch;
-              cur_out <= outer_out + outer_out_pitch;
-              row_out <= outer_out + outer_out_pitch;
-              outer_out <= outer_out + outer_out_pitch;
-              row_slot <= outer_slot + outer_slot_step;
-              outer_slot <= outer_slot + outer_slot_step;
-              inner_left <= inner_count;
-              outer_left <= outer_left - 1'b1;
-              run_left <= run_bytes;
+          if (phase_end) begin
+            state <= W_PASS;
+            if (!main_on || pass == PASS_ELEM) begin
+              state <= W_IDLE;
+              walk_done <= 1'b1;
+              walk_done_plan <= plan;
+              walk_layer <= walk_layer + 1'b1;
+            end else if (pass == PASS_MAX) begin
+              pass   <= PASS_SUM;
+              out_on <= prev_valid;
             end else begin
-              // softmax passes: MAX(0), SUM(0), then MAX(g), OUT(g - 1), SUM(g), and OUT(G - 1)
-              state <= W_PASS;
-              case (pass)
-                PASS_MAX: begin
-                  pass <= prev_valid ? PASS_OUT : PASS_SUM;
-                  use_prev <= prev_valid;
-                end
-                PASS_OUT: begin
-                  pass <= PASS_SUM;
-                  use_prev <= 1'b0;
-                  if (!cur_valid) begin
-                    state <= W_IDLE;
-                    walk_done <= 1'b1;
-                    walk_done_plan <= plan;
-                    walk_layer <= walk_layer + 1'b1;
-                  end
-                end
-                PASS_SUM: begin
-                  prev <= cur;
-                  prev_valid <= 1'b1;
-                  if (cur_more) begin
-                    pass <= PASS_MAX;
-                    use_prev <= 1'b0;
-                    state <= W_GROUP;
-                  end else begin
-                    cur_valid <= 1'b0;
-                    pass <= PASS_OUT;
-                    use_prev <= 1'b1;
-                  end
-                end
-                default: begin
-                  state <= W_IDLE;
-                  walk_done <= 1'b1;
-                  walk_done_plan <= plan;
-                  walk_layer <= walk_layer + 1'b1;
-                end
-              endcase
+              prev <= cur;
+              prev_valid <= 1'b1;
+              if (cur_more) begin
+                pass   <= PASS_MAX;
+                out_on <= 1'b0;
+                state  <= W_GROUP;
+              end else begin
+                main_on <= 1'b0;
+                out_on  <= 1'b1;
+              end
             end
           end
         end

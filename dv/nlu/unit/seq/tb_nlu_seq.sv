@@ -68,12 +68,20 @@ module tb_nlu_seq;
     int slot_vec[int];
     int group_sset[int];
     int group_slots[int];
-    // pass order
+    // pass order: the open MAX pass, then the SUM and OUT passes still due in the phase after it
     bit started;
-    bit in_pass;
-    nlu_pass_e pass;
-    int group;
     int groups;
+    bit max_open;
+    bit sum_due;
+    bit sum_open;
+    int sum_group;
+    longint sum_bytes;
+    bit out_due;
+    bit out_open;
+    int out_group;
+    longint out_bytes;
+    bit last_out;
+    bit passes_over;
     bit walk_over;
     // timing and counts
     longint popped_at = -1;

@@ -70,52 +70,84 @@
       if (c.pass != PASS_ELEM) fail("softmax pass in an element walk");
     end else begin
       bit want_lane = item.d.func == FUNC_SOFTMAX_C && !is_classifier(item);
+      nlu_pass_e want;
+      int bytes = int'(c.rows) * int'(c.row_bytes);
       if (c.per_lane != want_lane) fail("slot addressing");
       if (c.per_lane && (c.slot_base % 16 != 0 || c.slot_step % 16 != 0)) fail("lane slots");
-      if (c.group_first) begin
-        nlu_pass_e want;
-        int want_group;
-        if (item.in_pass) fail("group_first inside a pass");
-        if (!item.started) begin
-          want = PASS_MAX;
-          want_group = 0;
-        end else begin
-          case (item.pass)
-            PASS_MAX: begin
-              want = (item.group > 0) ? PASS_OUT : PASS_SUM;
-              want_group = (item.group > 0) ? item.group - 1 : 0;
-            end
-            PASS_OUT: begin
-              want = PASS_SUM;
-              want_group = item.groups - 1;
-              if (item.group == item.groups - 1) fail("command after the last OUT pass");
-            end
-            default: begin
-              want = (c.pass == PASS_MAX) ? PASS_MAX : PASS_OUT;
-              want_group = (c.pass == PASS_MAX) ? item.groups : item.group;
-            end
-          endcase
+      if (item.passes_over) fail("command after the last OUT pass");
+      if (!item.started || item.max_open) begin
+        want = PASS_MAX;
+      end else if (item.sum_due && item.out_due) begin
+        // OUT(g - 1) beside SUM(g): the pass with fewer input bytes in the phase, OUT on a tie
+        want = (item.out_bytes <= item.sum_bytes) ? PASS_OUT : PASS_SUM;
+      end else if (item.sum_due) begin
+        want = PASS_SUM;
+      end else if (item.out_due) begin
+        want = PASS_OUT;
+      end else begin
+        // the next group's MAX pass, or the last group's OUT pass alone
+        want = (c.pass == PASS_MAX) ? PASS_MAX : PASS_OUT;
+        if (want == PASS_OUT) begin
+          item.out_due = 1;
+          item.out_open = 0;
+          item.out_group = item.groups - 1;
+          item.last_out = 1;
         end
-        if (c.pass != want) fail($sformatf("layer %0d pass %s, expected %s", item.layer,
-                                           c.pass.name(), want.name()));
-        item.started = 1;
-        item.pass = c.pass;
-        item.group = want_group;
-        if (c.pass == PASS_MAX) begin
-          item.groups++;
-          item.group_sset[want_group] = c.sset;
-          item.group_slots[want_group] = c.group_slots;
-          if (want_group > 0 && item.group_sset[want_group-1] == c.sset) fail("slot sets do not alternate");
-        end
-        item.in_pass = 1;
-      end else if (!item.in_pass || c.pass != item.pass) begin
-        fail("command outside a pass");
       end
-      g = item.group;
+      if (c.pass != want) fail($sformatf("layer %0d pass %s, expected %s", item.layer,
+                                         c.pass.name(), want.name()));
+      item.started = 1;
+      case (c.pass)
+        PASS_MAX: begin
+          if (c.group_first && item.max_open) fail("group_first inside a pass");
+          if (!c.group_first && !item.max_open) fail("command outside a pass");
+          if (c.group_first) begin
+            item.groups++;
+            item.group_sset[item.groups-1] = c.sset;
+            item.group_slots[item.groups-1] = c.group_slots;
+            if (item.groups > 1 && item.group_sset[item.groups-2] == c.sset) fail("slot sets do not alternate");
+            item.max_open = 1;
+          end
+          g = item.groups - 1;
+          if (c.group_last) begin
+            item.max_open = 0;
+            item.sum_due = 1;
+            item.sum_open = 0;
+            item.sum_group = g;
+            item.sum_bytes = 0;
+            item.out_due = g > 0;
+            item.out_open = 0;
+            item.out_group = g - 1;
+            item.out_bytes = 0;
+          end
+        end
+        PASS_SUM: begin
+          if (c.group_first && item.sum_open) fail("group_first inside a pass");
+          if (!c.group_first && !item.sum_open) fail("command outside a pass");
+          item.sum_open = 1;
+          item.sum_bytes += bytes;
+          g = item.sum_group;
+          if (c.group_last) begin
+            item.sum_open = 0;
+            item.sum_due = 0;
+          end
+        end
+        default: begin
+          if (c.group_first && item.out_open) fail("group_first inside a pass");
+          if (!c.group_first && !item.out_open) fail("command outside a pass");
+          item.out_open = 1;
+          item.out_bytes += bytes;
+          g = item.out_group;
+          if (c.group_last) begin
+            item.out_open = 0;
+            item.out_due = 0;
+            item.passes_over = item.last_out;
+          end
+        end
+      endcase
       if (item.group_sset.exists(g) && (c.sset != item.group_sset[g] || c.group_slots != item.group_slots[g])) begin
         fail("group fields change within a group");
       end
-      if (c.group_last) item.in_pass = 0;
     end
 
     // every byte of the command is an element, with a consistent slot
@@ -259,7 +291,7 @@
         return;
       end
     end
-    if (item.in_pass || (item.groups > 0 && !(item.pass == PASS_OUT && item.group == item.groups - 1))) begin
+    if (item.groups > 0 && !item.passes_over) begin
       fail("softmax passes did not end with the last OUT");
     end
 

@@ -69,7 +69,6 @@ module gw_nlu_seq_walk
   logic inner_rows;
   logic [SLOT_W:0] band;
   logic [SLOT_W:0] group_size;
-  logic [SLOT_W:0] group_half;
   logic [SLOT_W:0] fit_max;
   logic [$clog2(SLOT_W+1)-1:0] fit_bit;
   logic [SLOT_W:0] fit_try;
@@ -79,12 +78,9 @@ module gw_nlu_seq_walk
   logic fit_fits;
   logic fit_skip;
   logic fit_command;
-  logic split_last;
   logic [WPR_W-1:0] command_rows;
   logic [ADDR_W-1:0] group_in_step;
   logic [ADDR_W-1:0] group_out_step;
-  logic [ADDR_W-1:0] group_in_half;
-  logic [ADDR_W-1:0] group_out_half;
   logic [SLOT_W:0] row_slot_step;
   logic [SLOT_W:0] chan_slot_step;
 
@@ -100,7 +96,6 @@ module gw_nlu_seq_walk
   logic cur_more;
   logic [MAP_W:0] group_rows;
   logic [COUNT_W-1:0] group_chans;
-  logic group_split;
 
   // passes: ELEM, MAX and SUM on the main cursor, OUT on its own
   nlu_pass_e pass;
@@ -186,8 +181,6 @@ module gw_nlu_seq_walk
       end else begin
         group_in_step <= ADDR_W'(group_size) * d.in_ch_pitch;
         group_out_step <= ADDR_W'(group_size) * d.out_ch_pitch;
-        group_in_half <= ADDR_W'(group_half) * d.in_ch_pitch;
-        group_out_half <= ADDR_W'(group_half) * d.out_ch_pitch;
         inner_rows <= d.channels == CH_W'(1) || (d.height != MAP_W'(1)
             && d.in_row_pitch <= d.in_ch_pitch);
       end
@@ -197,23 +190,13 @@ module gw_nlu_seq_walk
   end
 
   // group geometry
-  assign group_half = group_size >> 1;
-
   always_comb begin
-    group_split = 1'b0;
     if (per_lane) begin
       group_rows  = ((MAP_W + 1)'(group_size) < rows_left) ? (MAP_W + 1)'(group_size) : rows_left;
       group_chans = COUNT_W'(d.channels);
     end else if (per_row && !classifier) begin
-      group_rows = (MAP_W + 1)'(d.height);
+      group_rows  = (MAP_W + 1)'(d.height);
       group_chans = (chans_left > COUNT_W'(group_size)) ? COUNT_W'(group_size) : chans_left;
-      // the last full group is split so that the lone last OUT pass is short, and a split
-      // never leaves a remainder that would be split again
-      group_split = split_last && chans_left <= COUNT_W'(group_size)
-          && chans_left > COUNT_W'(group_size - group_half);
-      if (group_split) begin
-        group_chans = COUNT_W'(group_half);
-      end
     end else begin
       group_rows  = (MAP_W + 1)'(d.height);
       group_chans = COUNT_W'(d.channels);
@@ -312,7 +295,6 @@ module gw_nlu_seq_walk
       walk_done_plan <= '0;
       sset_next <= 1'b0;
       pass <= PASS_ELEM;
-      split_last <= 1'b0;
       main_on <= 1'b0;
       out_on <= 1'b0;
       prev_valid <= 1'b0;
@@ -335,21 +317,19 @@ module gw_nlu_seq_walk
           state <= W_FIT;
         end
 
-        // At 16-bit output an OUT pass writes twice what it reads. Groups are cut so that the
-        // writes of every OUT pass but the last have the next group's SUM pass beside them,
-        // and the last OUT pass, which runs alone at the write channel's rate, stays short.
-        // Planar bands are left whole, because there the band sets the length of each read and
-        // shorter reads cost more than the writes. Channel groups of a row-interleaved tensor
-        // also set the read length, so they take the channels of one full OUT command instead,
-        // and the last full one is split in two.
+        // At 16-bit output an OUT pass writes twice what it reads, and the output slots can
+        // hold only so much of it. Groups are cut so that one OUT pass fits the slots, which
+        // lets its writes run under the next group's reads. Planar bands are left whole,
+        // because there the band sets the length of each read and shorter reads cost more than
+        // the writes. Channel groups of a row-interleaved tensor also set the read length, so
+        // they take the channels of one full OUT command instead, which keeps the reads and
+        // the slots full and still gives the writes a next group to run under.
         W_FIT: begin
-          split_last <= 1'b0;
           if (fit_skip) begin
             group_size <= fit_max;
             state <= W_BAND;
           end else if (fit_command) begin
             group_size <= (SLOT_W + 1)'(command_rows);
-            split_last <= 1'b1;
             state <= W_BAND;
           end else begin
             if (fit_fits) begin
@@ -385,8 +365,8 @@ module gw_nlu_seq_walk
           cur.chans <= group_chans;
           cur.sset <= sset_next;
           sset_next <= !sset_next;
-          next_in <= next_in + (group_split ? group_in_half : group_in_step);
-          next_out <= next_out + (group_split ? group_out_half : group_out_step);
+          next_in <= next_in + group_in_step;
+          next_out <= next_out + group_out_step;
           if (per_lane) begin
             rows_left <= rows_left - group_rows;
             cur_more  <= rows_left != group_rows;

@@ -332,8 +332,10 @@ stage checks of ``make nlu-bound``.
        twice what it reads and only the output held in the slots runs under
        the next group's reads.
      - high
-     - Not fixed. Interleaving a group's OUT commands with the next group's
-       SUM commands is the proposed fix. Listed in the known issues.
+     - Partly fixed. A group's OUT commands are now issued between the next
+       group's SUM commands, which brings the figure to 1.250. The last
+       group's OUT pass still runs alone, so the goal is missed by 14 cycles.
+       Listed in the known issues.
      - ``nlu_perf_softmax_s16_rows`` (``make nlu-perf``), a known failure.
    * - N8
      - An error while all 16 output slots are reserved, then new pushes: the

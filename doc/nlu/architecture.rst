@@ -156,12 +156,14 @@ finishes alone. MAX(g + 1) is issued only after the last commands of both.
 
 The two passes of a phase use different slot sets. Running them side by side
 lets the writes of OUT(g − 1), which at 16-bit output carry twice the bytes of
-its reads, share the channels with the reads of SUM(g). The reciprocals of a
-group still have the length of the next group's MAX pass to finish before its
-OUT pass arrives, and a set's OUT pass still ends before the MAX pass that
-starts the same set again. Commands reach the datapath and retire in issue
-order, so a SUM command issued between two OUT commands also retires between
-them.
+its reads, share the channels with the reads of SUM(g). The first command of a
+phase is always an OUT(g − 1) command, and an OUT beat waits for every
+reciprocal of its set, so the reciprocal stream of group g − 1 has returned
+its last result before any SUM(g) beat passes the hold stage. Only one stream
+is therefore active at a time. A set's OUT pass still ends before the MAX pass
+that starts the same set again. Commands reach the datapath and retire in
+issue order, so a SUM command issued between two OUT commands also retires
+between them.
 
 A beat of a SUM or OUT command reads its slot's maximum, a beat of an OUT
 command also its slot's reciprocal, and the datapath holds such a beat until
@@ -449,29 +451,51 @@ input pitch, and its write request the output pitch.
 A SOFTMAX_C band has floor(32 / ceil(W / 16)) rows, so that it needs at most
 512 pixel slots. In the plane walk pixel p of the band is slot p, and in the
 rows walk pixel x of band row r is slot 16·ceil(W / 16)·r + x. A SOFTMAX_S
-group has up to 512 channels, channel c of the group in slot c. At 16-bit
-output an OUT pass writes twice as many bytes as it reads. Groups are
-therefore cut to at most 8,192 input bytes, so that the output of one OUT
-pass fits in half of the output slots while the next group's reads go on.
-Planar SOFTMAX_C bands keep their full size, because there the band also sets
-the length of each read. With 16 output slots enough of a band's OUT output
-is held to run under the next band's reads. A SOFTMAX_S tensor walked row by
-row across channels has the same property, so its groups are cut instead to
-the channels of one full OUT command, floor(64 / ceil(2·W / 32)) of them
-(16 for W = 56). Such a group's OUT pass still runs at the rate of the write
-channel, and only the part of its output that the slots hold runs under the
-next group's reads. On the 56×56×64 tensor of the performance figure at
-16-bit output, SOFTMAX_C on planar tensors takes 1.238 cycles per read beat
-and SOFTMAX_S on row-interleaved tensors 1.388 (``make nlu-perf``).
+group has up to 512 channels, channel c of the group in slot c.
+
+At 16-bit output an OUT pass writes twice as many bytes as it reads. Every OUT
+pass but the last shares the channels with the next group's SUM pass, and the
+last one runs alone at the rate of the write channel. Groups are therefore cut
+to at most 8,192 input bytes, which keeps the last OUT pass short. Planar
+SOFTMAX_C bands keep their full size, because there the band also sets the
+length of each read and shorter reads cost more than the lone last OUT pass.
+A SOFTMAX_S tensor walked row by row across channels sets its read length by
+the group as well, so its groups are cut instead to the channels of one full
+OUT command, floor(64 / ceil(2·W / 32)) of them (16 for W = 56). Smaller
+channel groups shorten the commands and slow the reads more than they shorten
+the last OUT pass.
+
+``make nlu-perf`` gives these figures on the 56×56×64 tensor of the
+performance figure at 16-bit output, against the specification's 1.25.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Function
+     - Layout
+     - Cycles per read beat
+   * - SOFTMAX_C
+     - Planar
+     - 1.186
+   * - SOFTMAX_C
+     - Row-interleaved
+     - 1.181
+   * - SOFTMAX_S
+     - Planar
+     - 1.136
+   * - SOFTMAX_S
+     - Row-interleaved
+     - 1.250 (missed by 14 cycles)
 
 An ELEM or OUT command takes the lowest free output slot when it is issued.
-When no slot is free and the next command is an OUT command, the SUM pass
-beside it waits too, because commands are issued in order.
 Its write request waits for the command's retirement and, when an older
 descriptor still held overlaps its output range, for that descriptor's
 completion. Write requests are issued in retirement order. The slot is freed
 at ``src_done``. A descriptor completes when it has issued its last command,
-every command has retired and every write request has given ``done``.
+every command has retired and every write request has given ``done``. When no
+slot is free and the next command by the pass order is an OUT command, the SUM
+pass beside it waits as well, because commands are issued in order.
 
 The drain follows the engine's gw_seq, with the records that this
 specification gives an abort. An error squashes the failing descriptor and

@@ -265,10 +265,6 @@ build or their line is gone, and are then kept in
 equivalent rows are run from ``dv/nlu/mutants/equivalent.txt``, and waived
 rows are listed in ``dv/nlu/mutants/waived.txt``.
 
-Note that ``unit-nlu-seq`` passes a run that is listed in
-``dv/known_failures.txt`` (``nlu_seq_perf_wide``), so a fault that breaks only
-that run is not killed.
-
 .. list-table::
    :header-rows: 1
    :widths: 40 20

@@ -155,6 +155,23 @@ module gw_nlu_reduce_chk
   assert property (res_valid |-> pending != '0);
   assert property (res_valid |-> res_set == res_next_set);
 
+  // A stream starts only once the last result of the one before has come back. The
+  // sequencer's pass order relies on this, because a new stream would take over the stream
+  // counter and leave the OUT beats of the old set waiting.
+  logic stream_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      stream_open <= 1'b0;
+    end else if (stream_start) begin
+      stream_open <= 1'b1;
+    end else if (res_valid && res_last) begin
+      stream_open <= 1'b0;
+    end
+  end
+
+  assert property (stream_start |-> !stream_open || (res_valid && res_last));
+
 endmodule
 
 bind gw_nlu_reduce gw_nlu_reduce_chk #(

@@ -317,13 +317,13 @@ module gw_nlu_seq_walk
           state <= W_FIT;
         end
 
-        // At 16-bit output an OUT pass writes twice what it reads, and the output slots can
-        // hold only so much of it. Groups are cut so that one OUT pass fits the slots, which
-        // lets its writes run under the next group's reads. Planar bands are left whole,
+        // At 16-bit output an OUT pass writes twice what it reads. Every OUT pass but the last
+        // runs beside the next group's SUM pass, and the last one runs alone at the write
+        // channel's rate, so groups are cut to keep it short. Planar bands are left whole,
         // because there the band sets the length of each read and shorter reads cost more than
         // the writes. Channel groups of a row-interleaved tensor also set the read length, so
         // they take the channels of one full OUT command instead, which keeps the reads and
-        // the slots full and still gives the writes a next group to run under.
+        // the slots full.
         W_FIT: begin
           if (fit_skip) begin
             group_size <= fit_max;

@@ -150,11 +150,12 @@ and G the number of groups: MAX(0), SUM(0), then for every later group MAX(g)
 followed by OUT(g − 1) and SUM(g) side by side, and last OUT(G − 1) alone.
 Groups alternate between the two slot sets. After the last MAX(g) command,
 gw_nlu_seq issues the next command of whichever of OUT(g − 1) and SUM(g) has
-issued fewer input bytes since, and the OUT command on a tie. Each pass keeps
-its own command order, and once one pass has issued its last command the other
-finishes alone. MAX(g + 1) is issued only after the last commands of both.
+issued fewer input bytes since (the sum of ``rows`` · ``row_bytes`` over its
+commands), and the OUT command on a tie. Each pass keeps its own command
+order, and once one pass has issued its last command the other finishes alone.
+MAX(g + 1) is issued only after the last commands of both.
 
-The two passes of a phase use different slot sets. Running them side by side
+The two passes of such a phase use different slot sets. Running them side by side
 lets the writes of OUT(g − 1), which at 16-bit output carry twice the bytes of
 its reads, share the channels with the reads of SUM(g). The first command of a
 phase is always an OUT(g − 1) command, and an OUT beat waits for every

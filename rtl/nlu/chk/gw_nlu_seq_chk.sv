@@ -150,6 +150,9 @@ module gw_nlu_seq_chk
   assert property (slot_take |-> issue_fire && issue.cmd.oslot == slot_next);
   assert property (issue_fire && issue.has_write |-> slot_take);
 
+  // every slot is free after reset and after a flush
+  assert property (disable iff (!rst_n) $past(!rst_n || flush) |-> slot_busy == '0);
+
   // nothing new for a squashed descriptor, judged by the squash bits of the cycle a request is loaded
   logic [QUEUE_DEPTH-1:0] squash_before;
   logic [LAYER_W-1:0] fill_layer_before;

@@ -8,8 +8,7 @@ module gw_nlu_seq_cursor
     input logic flush,
     input logic [LAYER_W-1:0] walk_layer,
 
-    // walk shape, held for the whole descriptor
-    // the cursor reads only the fields that shape a pass
+    // walk shape, of which the cursor reads only the fields that shape a pass
     /* verilator lint_off UNUSEDSIGNAL */
     input nlu_desc_t d,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -155,16 +155,16 @@ commands), and the OUT command on a tie. Each pass keeps its own command
 order, and once one pass has issued its last command the other finishes alone.
 MAX(g + 1) is issued only after the last commands of both.
 
-The two passes of such a phase use different slot sets. Running them side by side
-lets the writes of OUT(g − 1), which at 16-bit output carry twice the bytes of
-its reads, share the channels with the reads of SUM(g). The first command of a
-phase is always an OUT(g − 1) command, and an OUT beat waits for every
-reciprocal of its set, so the reciprocal stream of group g − 1 has returned
-its last result before any SUM(g) beat passes the hold stage. Only one stream
-is therefore active at a time. A set's OUT pass still ends before the MAX pass
-that starts the same set again. Commands reach the datapath and retire in
-issue order, so a SUM command issued between two OUT commands also retires
-between them.
+The two passes of such a phase use different slot sets. Running them side by
+side lets the writes of OUT(g − 1), which at 16-bit output carry twice the
+bytes of its reads, share the channels with the reads of SUM(g). The first
+command of a phase is always an OUT(g − 1) command, and an OUT beat waits for
+every reciprocal of its set, so the reciprocal stream of group g − 1 has
+returned its last result before any SUM(g) beat passes the hold stage. Only
+one stream is therefore active at a time. A set's OUT pass still ends before
+the MAX pass that starts the same set again. Commands reach the datapath and
+retire in issue order, so a SUM command issued between two OUT commands also
+retires between them.
 
 A beat of a SUM or OUT command reads its slot's maximum, a beat of an OUT
 command also its slot's reciprocal, and the datapath holds such a beat until
@@ -463,8 +463,8 @@ length of each read and shorter reads cost more than the lone last OUT pass.
 A SOFTMAX_S tensor walked row by row across channels sets its read length by
 the group as well, so its groups are cut instead to the channels of one full
 OUT command, floor(64 / ceil(2·W / 32)) of them (16 for W = 56). Smaller
-channel groups shorten the commands and slow the reads more than they shorten
-the last OUT pass.
+channel groups shorten the commands, which slows the reads by more than the
+shorter last OUT pass saves, and larger ones lengthen the last OUT pass.
 
 ``make nlu-perf`` gives these figures on the 56×56×64 tensor of the
 performance figure at 16-bit output, against the specification's 1.25.

@@ -74,6 +74,45 @@ whose read data is valid in the cycle after the read and undefined at other
 times. In synthesis with ``GW_ASAP7_MACROS`` defined it maps arrays larger than
 4,096 bits onto ``fakeram7_256x256`` or ``fakeram7_64x256`` macros.
 
+Register block
+~~~~~~~~~~~~~~
+
+gw_csr and the nonlinear unit's gw_nlu_csr are built from the same modules in
+``rtl/csr``. Each block keeps its own register map, staging registers, push
+checks, descriptor and record formats, and the rules for which aborts and
+failures are logged. Everything else is shared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Function
+   * - gw_csr_pkg
+     - Offsets and fields of the registers both blocks have, and the push
+       verdicts (pass, blocked, no slot).
+   * - gw_csr_apb
+     - APB4 completer. Reads complete without a wait state from a flop
+       loaded in the setup phase. A ``PUSH`` write waits for the push check
+       and ends with PSLVERR when the push is refused.
+   * - gw_csr_queue
+     - Push commit against the slot count and the blocked state, the layer
+       counter, ``ERR_CHECK``, and the descriptor, pending-tag and record
+       FIFOs. A record is popped by a ``REC_POP`` write.
+   * - gw_csr_status
+     - Abort request and wait flag, ``ERR_STATUS`` with its log registers,
+       ``IRQ_STATUS`` and ``IRQ_ENABLE``, and the cycle counter. The block
+       supplies the abort bit and the log strobe.
+   * - gw_csr_range
+     - Last byte of a tensor range from its base, pitches, channel and row
+       counts, with a wrap flag. Two shift-add multipliers (gw_csr_mul) form
+       the channel and row offsets, and one 32-bit adder sums the terms over
+       three cycles.
+
+The bound checkers follow the same split: ``gw_csr_apb_chk``,
+``gw_csr_queue_chk`` and ``gw_csr_status_chk`` serve both blocks, and
+``gw_csr_chk`` keeps the engine's layer order checks.
+
 Local stores
 ------------
 

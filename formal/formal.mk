@@ -13,6 +13,8 @@ CSR_TASKS := order registers reach
 
 VLT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -O1 \
   --top-module gw_sim_fv -Mdir obj -o Vsim
+CSR_SHARED := $(addprefix $(ROOT)/rtl/csr/,gw_csr_pkg.sv gw_csr_apb.sv gw_csr_queue.sv gw_csr_status.sv) \
+  $(addprefix $(ROOT)/rtl/chk/,gw_csr_apb_chk.sv gw_csr_queue_chk.sv gw_csr_status_chk.sv)
 VLT_PKG := -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/if/if.f -F $(ROOT)/rtl/lib/lib.f \
   $(ROOT)/rtl/chk/gw_fifo_chk.sv
 
@@ -67,7 +69,7 @@ formal-sim-dma-squash:
 formal-sim-csr:
 	mkdir -p $(FORMAL_BUILD)/sim_csr
 	cd $(FORMAL_BUILD)/sim_csr && verilator $(VLT_FLAGS) -DGW_FV_TOP=gw_csr_fv $(VLT_PKG) \
-	  $(ROOT)/rtl/csr/gw_csr.sv $(ROOT)/rtl/chk/gw_csr_chk.sv \
+	  $(CSR_SHARED) $(ROOT)/rtl/csr/gw_csr.sv $(ROOT)/rtl/chk/gw_csr_chk.sv \
 	  $(FORMAL_SRC)/gw_csr_check_fv.sv $(FORMAL_SRC)/gw_csr_fv.sv $(FORMAL_SRC)/gw_sim_fv.sv \
 	  > build.log 2>&1 || (tail -40 build.log; exit 1)
 	cd $(FORMAL_BUILD)/sim_csr && ./obj/Vsim +cycles=$(SIM_CYCLES) +seed=3 | tee run.log

@@ -34,7 +34,10 @@ Units
      - Function
    * - gw_nlu_csr
      - APB registers, staging, push checks, the descriptor queue, completion
-       records, interrupts, error log and abort.
+       records, interrupts, error log and abort. The bus interface, queues,
+       status registers and range arithmetic are the engine's register block
+       modules, described in the engine's microarchitecture document under
+       "Register block".
    * - gw_nlu_seq
      - Walks each descriptor as commands over runs of rows, issues the read
        and write requests, allocates output buffer slots, requests table

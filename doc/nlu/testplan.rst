@@ -235,7 +235,8 @@ engine's rows.
      - RTL
      - Test
    * - csr
-     - ``rtl/nlu/csr``
+     - ``rtl/nlu/csr``, and the register block modules of ``rtl/csr`` that
+       gw_nlu_csr instantiates
      - ``unit-nlu-csr``
    * - seq
      - ``rtl/nlu/seq``

@@ -18,7 +18,7 @@ formal-nlu-csr:
 formal-sim-nlu-csr:
 	mkdir -p $(NLU_FORMAL_BUILD)/sim_csr
 	cd $(NLU_FORMAL_BUILD)/sim_csr && verilator $(VLT_FLAGS) -DGW_FV_TOP=gw_nlu_csr_fv $(VLT_PKG) \
-	  -F $(ROOT)/rtl/nlu/pkg/pkg.f -F $(ROOT)/rtl/nlu/if/if.f $(ROOT)/rtl/nlu/csr/gw_nlu_csr.sv \
+	  -F $(ROOT)/rtl/nlu/pkg/pkg.f -F $(ROOT)/rtl/nlu/if/if.f $(CSR_SHARED) $(ROOT)/rtl/nlu/csr/gw_nlu_csr.sv \
 	  $(ROOT)/rtl/nlu/chk/gw_nlu_csr_chk.sv $(NLU_FORMAL_SRC)/gw_nlu_csr_check_fv.sv \
 	  $(NLU_FORMAL_SRC)/gw_nlu_csr_fv.sv $(FORMAL_SRC)/gw_sim_fv.sv > build.log 2>&1 \
 	  || (tail -40 build.log; exit 1)

@@ -1,5 +1,8 @@
 gw_acc_buf_chk.sv
 gw_act_buf_chk.sv
+gw_csr_apb_chk.sv
+gw_csr_queue_chk.sv
+gw_csr_status_chk.sv
 gw_csr_chk.sv
 gw_dma_chk.sv
 gw_fifo_chk.sv

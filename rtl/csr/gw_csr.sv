@@ -1,5 +1,6 @@
 module gw_csr
   import gw_pkg::*;
+  import gw_csr_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -9,17 +10,8 @@ module gw_csr
     output logic irq_error
 );
 
-  // register offsets
-  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h00c;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_STATUS = 12'h014;
+  // register offsets of the engine
   localparam logic [APB_ADDR_W-1:0] REG_ERR_LAYER = 12'h018;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_ADDR = 12'h01c;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_CHECK = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] REG_CYCLE = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_D_IN_BASE = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_D_OUT_BASE = 12'h044;
   localparam logic [APB_ADDR_W-1:0] REG_D_WGT_BASE = 12'h048;
@@ -31,10 +23,6 @@ module gw_csr
   localparam logic [APB_ADDR_W-1:0] REG_D_SHAPE = 12'h060;
   localparam logic [APB_ADDR_W-1:0] REG_D_CHANNELS = 12'h064;
   localparam logic [APB_ADDR_W-1:0] REG_D_MODE = 12'h068;
-  localparam logic [APB_ADDR_W-1:0] REG_D_TAG = 12'h06c;
-  localparam logic [APB_ADDR_W-1:0] REG_PUSH = 12'h070;
-  localparam logic [APB_ADDR_W-1:0] REG_REC_INFO = 12'h080;
-  localparam logic [APB_ADDR_W-1:0] REG_REC_SATURATED = 12'h084;
   localparam logic [APB_ADDR_W-1:0] REG_REC_ACTIVE = 12'h088;
   localparam logic [APB_ADDR_W-1:0] REG_REC_BUSY = 12'h08c;
   localparam logic [APB_ADDR_W-1:0] REG_REC_FIRST_BEAT = 12'h090;
@@ -43,31 +31,8 @@ module gw_csr
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4757_0100;
 
-  // register fields
-  localparam int CHECK_W = 4;
-  localparam int IRQ_W = 2;
-  localparam int IRQ_DONE = 0;
-  localparam int IRQ_ERROR = 1;
-  localparam int ERR_W = 6;
-  localparam int ERR_MALFORMED = 0;
-  localparam int ERR_ABORT = 5;
   localparam logic [ERR_W-1:0] ERR_LAYER_BITS = 6'b01_1110;
-  localparam int CTRL_ABORT = 0;
-  localparam int STATUS_BUSY = 0;
-  localparam int STATUS_DRAINING = 1;
-  localparam int STATUS_FULL = 2;
-  localparam int STATUS_PENDING_LSB = 4;
-  localparam int STATUS_RECORDS_LSB = 8;
-  localparam int STATUS_COUNT_W = 4;
-  localparam int REC_INFO_VALID = 31;
-  localparam int CAUSE_W = $bits(cause_e);
-  localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int DESC_W = $bits(desc_t);
-
-  localparam logic [CHECK_W-1:0] CHECK_PASS = CHECK_W'(0);
-  localparam logic [CHECK_W-1:0] CHECK_BLOCKED = CHECK_W'(1);
-  localparam logic [CHECK_W-1:0] CHECK_NO_SLOT = CHECK_W'(2);
-  localparam logic [CHECK_W-1:0] CHECK_MALFORMED_MIN = CHECK_W'(3);
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
@@ -81,17 +46,8 @@ module gw_csr
 
   localparam int RECORD_W = $bits(record_t);
 
-  typedef enum logic [1:0] {
-    APB_IDLE,
-    APB_CHECK,
-    APB_READY
-  } apb_state_e;
-
-  apb_state_e apb_state;
   logic [APB_ADDR_W-1:0] reg_addr;
   logic [APB_DATA_W-1:0] read_data;
-  logic [APB_DATA_W-1:0] prdata_q;
-  logic pslverr_q;
   logic write_done;
   logic [APB_DATA_W-1:0] wdata;
 
@@ -113,26 +69,21 @@ module gw_csr
   logic check_start;
   logic check_done;
   logic [CHECK_W-1:0] check_code;
-  logic [CHECK_W-1:0] push_code;
   desc_t staged;
   desc_t push_desc;
+  logic push_commit;
   logic push_accept;
   logic push_malformed;
   logic [LAYER_W-1:0] next_layer;
-  logic [COUNT_W-1:0] slots_used;
+  logic full;
   logic blocked;
 
   // queues
-  logic desc_in_ready;
   logic [DESC_W-1:0] desc_out_data;
-  logic [COUNT_W-1:0] desc_count;
-  logic pending_in_ready;
-  logic pending_valid;
   logic [TAG_W-1:0] pending_tag;
   logic [COUNT_W-1:0] pending_count;
   record_t record_in;
   record_t head;
-  logic record_in_ready;
   logic record_valid;
   logic record_pop;
   logic [COUNT_W-1:0] record_count;
@@ -140,76 +91,45 @@ module gw_csr
   // status and error log
   logic [IRQ_W-1:0] irq_status;
   logic [IRQ_W-1:0] irq_enable;
-  logic [IRQ_W-1:0] irq_set;
-  logic [IRQ_W-1:0] irq_clear;
   logic [ERR_W-1:0] err_status;
-  logic [ERR_W-1:0] err_set;
-  logic [ERR_W-1:0] err_clear;
   logic [ERR_W-1:0] err_kept;
-  logic [ERR_W-1:0] err_next;
   logic [TAG_W-1:0] err_tag;
   cause_e err_cause;
   logic [ADDR_W-1:0] err_addr;
   logic [CHECK_W-1:0] err_check;
   logic [STAT_W-1:0] cycle;
   logic failure;
+  logic bus_error;
+  logic err_log;
   logic last_pending_done;
 
   // abort
   logic abort_write;
-  logic abort_q;
+  logic abort_live;
   logic abort_wait;
   logic abort_idle;
+  logic abort_set;
 
-  // inputs without a register and queue flags seen only by the bound checker
+  // inputs without a register, and the bus error term, which the engine's log rule ignores
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign reg_addr = {apb.paddr[APB_ADDR_W-1:2], 2'b00};
   assign wdata = apb.pwdata;
 
-  // read data is sampled in the setup phase and held in a flop, so prdata leaves the block
-  // registered and the read still completes without a wait state
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      apb_state <= APB_IDLE;
-      prdata_q  <= '0;
-      pslverr_q <= 1'b0;
-    end else begin
-      case (apb_state)
-        APB_IDLE: begin
-          if (apb.psel) begin
-            if (apb.pwrite && (reg_addr == REG_PUSH)) begin
-              apb_state <= APB_CHECK;
-            end else begin
-              apb_state <= APB_READY;
-            end
-            prdata_q <= apb.pwrite ? '0 : read_data;
-          end
-        end
-        APB_CHECK: begin
-          if (check_done) begin
-            apb_state <= APB_READY;
-            pslverr_q <= !push_accept;
-          end
-        end
-        default: begin
-          apb_state <= APB_IDLE;
-          prdata_q  <= '0;
-          pslverr_q <= 1'b0;
-        end
-      endcase
-    end
-  end
-
-  // pready is gated by reset, so that no transfer completes in the first reset cycle
-  assign apb.pready  = rst_n && (apb_state == APB_READY);
-  assign apb.pslverr = apb.pready && pslverr_q;
-  assign apb.prdata  = prdata_q;
-
-  assign check_start = (apb_state == APB_IDLE) && apb.psel && apb.pwrite && (reg_addr == REG_PUSH);
-  assign write_done  = (apb_state == APB_READY) && apb.psel && apb.penable && apb.pwrite;
+  // APB access
+  gw_csr_apb u_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb(apb),
+      .read_data(read_data),
+      .reg_addr(reg_addr),
+      .write_done(write_done),
+      .check_done(check_done),
+      .push_accept(push_accept),
+      .check_start(check_start),
+      .push_commit(push_commit)
+  );
 
   // read mux
   always_comb begin
@@ -219,7 +139,7 @@ module gw_csr
       REG_STATUS: begin
         read_data[STATUS_BUSY] = (pending_count != '0);
         read_data[STATUS_DRAINING] = desc.draining || abort_wait;
-        read_data[STATUS_FULL] = (slots_used == COUNT_W'(QUEUE_DEPTH));
+        read_data[STATUS_FULL] = full;
         read_data[STATUS_PENDING_LSB+:STATUS_COUNT_W] = STATUS_COUNT_W'(pending_count);
         read_data[STATUS_RECORDS_LSB+:STATUS_COUNT_W] = STATUS_COUNT_W'(record_count);
       end
@@ -258,15 +178,6 @@ module gw_csr
   end
 
   // staging registers
-  function automatic logic [APB_DATA_W-1:0] merge(
-      logic [APB_DATA_W-1:0] old, logic [APB_DATA_W-1:0] data, logic [APB_DATA_W/8-1:0] strb);
-    logic [APB_DATA_W-1:0] result;
-    for (int i = 0; i < APB_DATA_W / 8; i++) begin
-      result[i*8+:8] = strb[i] ? data[i*8+:8] : old[i*8+:8];
-    end
-    return result;
-  endfunction
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_base <= '0;
@@ -281,7 +192,6 @@ module gw_csr
       channels <= '0;
       mode <= '0;
       tag <= '0;
-      irq_enable <= '0;
     end else if (write_done) begin
       case (reg_addr)
         REG_D_IN_BASE: in_base <= merge(in_base, wdata, apb.pstrb);
@@ -296,11 +206,6 @@ module gw_csr
         REG_D_CHANNELS: channels <= merge(channels, wdata, apb.pstrb);
         REG_D_MODE: mode <= merge(mode, wdata, apb.pstrb);
         REG_D_TAG: tag <= merge(tag, wdata, apb.pstrb);
-        REG_IRQ_ENABLE: begin
-          if (apb.pstrb[0]) begin
-            irq_enable <= wdata[IRQ_W-1:0];
-          end
-        end
         default: ;
       endcase
     end
@@ -330,77 +235,12 @@ module gw_csr
       .staged(staged)
   );
 
-  // slot and error state are sampled in the commit cycle, so no record can slip in between
-  assign slots_used = pending_count + record_count;
   assign blocked = (err_status != '0) || desc.draining || abort_wait;
-
-  always_comb begin
-    if (blocked) begin
-      push_code = CHECK_BLOCKED;
-    end else if (slots_used == COUNT_W'(QUEUE_DEPTH)) begin
-      push_code = CHECK_NO_SLOT;
-    end else begin
-      push_code = check_code;
-    end
-  end
-
-  assign push_accept = (apb_state == APB_CHECK) && check_done && (push_code == CHECK_PASS);
-  assign push_malformed = (apb_state == APB_CHECK) && check_done
-      && (push_code >= CHECK_MALFORMED_MIN);
 
   always_comb begin
     push_desc = staged;
     push_desc.layer = next_layer;
   end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_layer <= '0;
-      err_check  <= CHECK_PASS;
-    end else if ((apb_state == APB_CHECK) && check_done) begin
-      if (push_code == CHECK_PASS) begin
-        next_layer <= next_layer + 1'b1;
-      end else begin
-        err_check <= push_code;
-      end
-    end
-  end
-
-  // descriptor queue
-  gw_fifo #(
-      .WIDTH(DESC_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_desc_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(push_accept),
-      .in_ready(desc_in_ready),
-      .in_data(push_desc),
-      .out_valid(desc.desc_valid),
-      .out_ready(desc.desc_ready),
-      .out_data(desc_out_data),
-      .count(desc_count)
-  );
-
-  assign desc.desc = desc_t'(desc_out_data);
-
-  // tags of accepted layers awaiting their records
-  gw_fifo #(
-      .WIDTH(TAG_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_pending_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(push_accept),
-      .in_ready(pending_in_ready),
-      .in_data(staged.tag),
-      .out_valid(pending_valid),
-      .out_ready(desc.done_valid),
-      .out_data(pending_tag),
-      .count(pending_count)
-  );
 
   // completion records
   always_comb begin
@@ -415,128 +255,84 @@ module gw_csr
 
   assign record_pop = write_done && (reg_addr == REG_REC_POP);
 
-  gw_fifo #(
-      .WIDTH(RECORD_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_record_fifo (
+  // push commit and queues
+  gw_csr_queue #(
+      .DESC_W  (DESC_W),
+      .RECORD_W(RECORD_W)
+  ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(desc.done_valid),
-      .in_ready(record_in_ready),
-      .in_data(record_in),
-      .out_valid(record_valid),
-      .out_ready(record_pop),
-      .out_data(head),
-      .count(record_count)
+      .push_commit(push_commit),
+      .check_code(check_code),
+      .blocked(blocked),
+      .push_desc(push_desc),
+      .push_tag(staged.tag),
+      .push_accept(push_accept),
+      .push_malformed(push_malformed),
+      .next_layer(next_layer),
+      .err_check(err_check),
+      .full(full),
+      .desc_valid(desc.desc_valid),
+      .desc_ready(desc.desc_ready),
+      .desc(desc_out_data),
+      .done_valid(desc.done_valid),
+      .record_in(record_in),
+      .record_pop(record_pop),
+      .pending_tag(pending_tag),
+      .pending_count(pending_count),
+      .record_valid(record_valid),
+      .head(head),
+      .record_count(record_count)
   );
 
-  // abort
-  assign abort_write = write_done && (reg_addr == REG_CTRL) && wdata[CTRL_ABORT];
-  assign last_pending_done = desc.done_valid && (pending_count == COUNT_W'(1));
-  assign abort_idle = abort_write && ((pending_count == '0) || last_pending_done);
+  assign desc.desc = desc_t'(desc_out_data);
 
-  // an abort that meets the last record can reach gw_seq after it has let go of every layer,
-  // so the wait flag catches that case and logs the abort as if nothing had been pending
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      abort_q <= 1'b0;
-      abort_wait <= 1'b0;
-    end else begin
-      abort_q <= abort_write && !abort_idle;
-      if (abort_write && !abort_idle) begin
-        abort_wait <= 1'b1;
-      end else if (desc.done_valid && ((desc.done.cause != CAUSE_OK) || last_pending_done)) begin
-        abort_wait <= 1'b0;
-      end
-    end
-  end
+  // an abort that meets the last record can reach gw_seq after it has let go of every layer, so
+  // it is logged as if nothing had been pending, and so is one that missed its layer that way
+  assign abort_idle = abort_write && !abort_live;
+  assign abort_set = abort_idle
+      || (abort_wait && last_pending_done && (desc.done.cause == CAUSE_OK));
 
-  assign desc.abort_req = abort_q;
+  // the log keeps the first layer error since ERR_STATUS was last zero
+  assign err_log = failure && ((err_kept & ERR_LAYER_BITS) == '0);
 
-  // error status and log
-  assign failure = desc.done_valid && (desc.done.cause != CAUSE_OK)
-      && (desc.done.cause != CAUSE_CANCELLED);
-
-  always_comb begin
-    err_set = '0;
-    err_set[ERR_MALFORMED] = push_malformed;
-    err_set[ERR_ABORT] = abort_idle
-        || (abort_wait && last_pending_done && (desc.done.cause == CAUSE_OK));
-    if (failure) begin
-      err_set[desc.done.cause[$clog2(ERR_W)-1:0]] = 1'b1;
-    end
-  end
-
-  assign err_clear = (write_done && (reg_addr == REG_ERR_STATUS)) ? wdata[ERR_W-1:0] : '0;
-  assign err_kept  = err_status & ~err_clear;
-  assign err_next  = err_kept | err_set;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_status <= '0;
-      err_tag <= '0;
-      err_cause <= CAUSE_OK;
-      err_addr <= '0;
-    end else begin
-      err_status <= err_next;
-      if (failure && ((err_kept & ERR_LAYER_BITS) == '0)) begin
-        err_tag   <= pending_tag;
-        err_cause <= desc.done.cause;
-        if ((desc.done.cause == CAUSE_SLVERR) || (desc.done.cause == CAUSE_DECERR)) begin
-          err_addr <= desc.done.err_addr;
-        end else begin
-          err_addr <= '0;
-        end
-      end else if (err_next == '0) begin
-        err_tag   <= '0;
-        err_cause <= CAUSE_OK;
-        err_addr  <= '0;
-      end
-    end
-  end
-
-  // interrupts
-  always_comb begin
-    irq_set = '0;
-    irq_set[IRQ_DONE] = desc.done_valid;
-    irq_set[IRQ_ERROR] = failure || push_malformed;
-  end
-
-  assign irq_clear = (write_done && (reg_addr == REG_IRQ_STATUS)) ? wdata[IRQ_W-1:0] : '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      irq_status <= '0;
-    end else begin
-      irq_status <= (irq_status & ~irq_clear) | irq_set;
-    end
-  end
-
-  assign irq_done  = irq_status[IRQ_DONE] && irq_enable[IRQ_DONE];
-  assign irq_error = irq_status[IRQ_ERROR] && irq_enable[IRQ_ERROR];
-
-  // cycle counter
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cycle <= '0;
-    end else begin
-      cycle <= cycle + 1'b1;
-    end
-  end
+  // abort, error status, interrupts and cycle counter
+  gw_csr_status u_status (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_done(write_done),
+      .reg_addr(reg_addr),
+      .wdata(wdata),
+      .wstrb0(apb.pstrb[0]),
+      .push_malformed(push_malformed),
+      .pending_count(pending_count),
+      .pending_tag(pending_tag),
+      .done_valid(desc.done_valid),
+      .done_cause(desc.done.cause),
+      .done_err_addr(desc.done.err_addr),
+      .abort_set(abort_set),
+      .log_failure(err_log),
+      .abort_write(abort_write),
+      .abort_live(abort_live),
+      .abort_wait(abort_wait),
+      .abort_req(desc.abort_req),
+      .last_pending_done(last_pending_done),
+      .failure(failure),
+      .bus_error(bus_error),
+      .err_status(err_status),
+      .err_kept(err_kept),
+      .err_tag(err_tag),
+      .err_cause(err_cause),
+      .err_addr(err_addr),
+      .irq_status(irq_status),
+      .irq_enable(irq_enable),
+      .irq_done(irq_done),
+      .irq_error(irq_error),
+      .cycle(cycle)
+  );
 
   assign desc.cycle = cycle;
 
-  assign unused = ^{
-    apb.paddr[1:0],
-    apb.pprot,
-    desc.idle,
-    desc.done.layer,
-    desc_in_ready,
-    desc_count,
-    pending_in_ready,
-    pending_valid,
-    record_in_ready
-  };
+  assign unused = ^{desc.idle, desc.done.layer, bus_error};
 
 endmodule

@@ -57,7 +57,6 @@ module gw_csr_check
 
   // product and size widths
   localparam int FACTOR_W = MAP_W;
-  localparam int PRODUCT_W = ADDR_W + FACTOR_W;
   localparam int SPAN_W = MAP_W + 2;
   localparam int GROUPS_W = 7;
   localparam int CHUNKS_W = 9;
@@ -121,10 +120,7 @@ module gw_csr_check
   logic mul_step;
   logic wmul_load;
   logic wmul_step;
-  logic [PRODUCT_W-1:0] in_ch_product;
-  logic [PRODUCT_W-1:0] in_row_product;
-  logic [PRODUCT_W-1:0] out_ch_product;
-  logic [PRODUCT_W-1:0] out_row_product;
+  logic sum_step;
   logic [BLOCKS_W-1:0] blocks;
 
   logic [ADDR_W-1:0] in_end;
@@ -137,12 +133,8 @@ module gw_csr_check
   logic out_wrap;
   logic wgt_wrap;
   logic param_wrap;
-  logic [ADDR_W:0] in_sum;
-  logic [ADDR_W:0] out_sum;
   logic [ADDR_W:0] wgt_sum;
   logic [ADDR_W:0] param_sum;
-  logic [ADDR_W-1:0] in_addend;
-  logic [ADDR_W-1:0] out_addend;
 
   logic empty;
   logic wrap;
@@ -287,63 +279,12 @@ module gw_csr_check
     endcase
   end
 
-  // range products
+  // multiplier and adder steps
   assign mul_load  = (state == CHECK_MUL) && (count == '0);
   assign mul_step  = (state == CHECK_MUL) && (count != '0);
   assign wmul_load = (state == CHECK_WMUL) && (count == '0);
   assign wmul_step = (state == CHECK_WMUL) && (count != '0);
-
-  gw_csr_mul #(
-      .A_W(ADDR_W),
-      .B_W(FACTOR_W)
-  ) u_in_ch_mul (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load(mul_load),
-      .step(mul_step),
-      .multiplicand(in_ch_pitch),
-      .multiplier(FACTOR_W'(in_chans - 1'b1)),
-      .product(in_ch_product)
-  );
-
-  gw_csr_mul #(
-      .A_W(ADDR_W),
-      .B_W(FACTOR_W)
-  ) u_in_row_mul (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load(mul_load),
-      .step(mul_step),
-      .multiplicand(in_row_pitch),
-      .multiplier(height - 1'b1),
-      .product(in_row_product)
-  );
-
-  gw_csr_mul #(
-      .A_W(ADDR_W),
-      .B_W(FACTOR_W)
-  ) u_out_ch_mul (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load(mul_load),
-      .step(mul_step),
-      .multiplicand(out_ch_pitch),
-      .multiplier(FACTOR_W'(out_chans - 1'b1)),
-      .product(out_ch_product)
-  );
-
-  gw_csr_mul #(
-      .A_W(ADDR_W),
-      .B_W(FACTOR_W)
-  ) u_out_row_mul (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load(mul_load),
-      .step(mul_step),
-      .multiplicand(out_row_pitch),
-      .multiplier(out_h - 1'b1),
-      .product(out_row_product)
-  );
+  assign sum_step  = (state == CHECK_SUM);
 
   gw_csr_mul #(
       .A_W(CHUNKS_W),
@@ -358,64 +299,72 @@ module gw_csr_check
       .product(blocks)
   );
 
-  // range ends, one 32-bit add per step, carries marking a wrap
-  always_comb begin
-    case (count)
-      COUNT_W'(0): begin
-        in_addend  = in_ch_product[ADDR_W-1:0];
-        out_addend = out_ch_product[ADDR_W-1:0];
-      end
-      COUNT_W'(1): begin
-        in_addend  = in_row_product[ADDR_W-1:0];
-        out_addend = out_row_product[ADDR_W-1:0];
-      end
-      default: begin
-        in_addend  = ADDR_W'(width - 1'b1);
-        out_addend = ADDR_W'(out_w - 1'b1);
-      end
-    endcase
-  end
+  // input and output ranges
+  gw_csr_range #(
+      .FACTOR_W(FACTOR_W),
+      .COUNT_W (COUNT_W)
+  ) u_in_range (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mul_load(mul_load),
+      .mul_step(mul_step),
+      .sum(sum_step),
+      .count(count),
+      .base(in_base),
+      .ch_pitch(in_ch_pitch),
+      .row_pitch(in_row_pitch),
+      .last_channel(FACTOR_W'(in_chans - 1'b1)),
+      .last_row(height - 1'b1),
+      .last_byte(ADDR_W'(width - 1'b1)),
+      .last(in_end),
+      .wrap(in_wrap)
+  );
 
-  assign in_sum = {1'b0, (count == '0) ? in_base : in_end} + {1'b0, in_addend};
-  assign out_sum = {1'b0, (count == '0) ? out_base : out_end} + {1'b0, out_addend};
+  gw_csr_range #(
+      .FACTOR_W(FACTOR_W),
+      .COUNT_W (COUNT_W)
+  ) u_out_range (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mul_load(mul_load),
+      .mul_step(mul_step),
+      .sum(sum_step),
+      .count(count),
+      .base(out_base),
+      .ch_pitch(out_ch_pitch),
+      .row_pitch(out_row_pitch),
+      .last_channel(FACTOR_W'(out_chans - 1'b1)),
+      .last_row(out_h - 1'b1),
+      .last_byte(ADDR_W'(out_w - 1'b1)),
+      .last(out_end),
+      .wrap(out_wrap)
+  );
+
+  // weight and parameter ranges
   assign wgt_sum = {1'b0, wgt_base} + (ADDR_W + 1)'(wgt_len_m1);
   assign param_sum = {1'b0, param_base}
       + {1'b0, (ADDR_W'(groups - 1'b1) << PARAM_GROUP_SHIFT) | ADDR_W'(2 ** PARAM_GROUP_SHIFT - 1)};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_end <= '0;
-      out_end <= '0;
       wgt_end <= '0;
       param_end <= '0;
       wgt_units <= '0;
       wgt_len_m1 <= '0;
-      in_wrap <= 1'b0;
-      out_wrap <= 1'b0;
       wgt_wrap <= 1'b0;
       param_wrap <= 1'b0;
-    end else if (state == CHECK_SUM) begin
-      in_end  <= in_sum[ADDR_W-1:0];
-      out_end <= out_sum[ADDR_W-1:0];
+    end else if (sum_step) begin
       case (count)
         COUNT_W'(0): begin
-          in_wrap <= in_sum[ADDR_W] || (in_ch_product[PRODUCT_W-1:ADDR_W] != '0)
-              || (in_row_product[PRODUCT_W-1:ADDR_W] != '0);
-          out_wrap <= out_sum[ADDR_W] || (out_ch_product[PRODUCT_W-1:ADDR_W] != '0)
-              || (out_row_product[PRODUCT_W-1:ADDR_W] != '0);
-          wgt_units <= UNITS_W'(blocks) + (UNITS_W'(blocks) << 3);
-          param_end <= param_sum[ADDR_W-1:0];
+          wgt_units  <= UNITS_W'(blocks) + (UNITS_W'(blocks) << 3);
+          param_end  <= param_sum[ADDR_W-1:0];
           param_wrap <= param_sum[ADDR_W];
         end
         COUNT_W'(1): begin
-          in_wrap <= in_wrap || in_sum[ADDR_W];
-          out_wrap <= out_wrap || out_sum[ADDR_W];
           wgt_len_m1 <= is_dw ? {WGT_LEN_W'(wgt_units - 1'b1) << DW_BLOCK_SHIFT} | DW_BLOCK_MASK
               : {WGT_LEN_W'(wgt_units - 1'b1) << BLOCK_SHIFT} | BLOCK_MASK;
         end
         default: begin
-          in_wrap  <= in_wrap || in_sum[ADDR_W];
-          out_wrap <= out_wrap || out_sum[ADDR_W];
           wgt_end  <= wgt_sum[ADDR_W-1:0];
           wgt_wrap <= wgt_sum[ADDR_W];
         end

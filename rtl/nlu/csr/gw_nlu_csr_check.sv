@@ -57,7 +57,6 @@ module gw_nlu_csr_check
 
   // both range products step through the channel count's width
   localparam int FACTOR_W = CH_W;
-  localparam int RANGE_W = ADDR_W + FACTOR_W;
   localparam int COUNT_W = 4;
   localparam int SUM_STEPS = 3;
 
@@ -90,19 +89,12 @@ module gw_nlu_csr_check
 
   logic mul_load;
   logic mul_step;
-  logic [RANGE_W-1:0] in_ch_product;
-  logic [RANGE_W-1:0] in_row_product;
-  logic [RANGE_W-1:0] out_ch_product;
-  logic [RANGE_W-1:0] out_row_product;
+  logic sum_step;
 
   logic [ADDR_W-1:0] in_end;
   logic [ADDR_W-1:0] out_end;
   logic in_wrap;
   logic out_wrap;
-  logic [ADDR_W:0] in_sum;
-  logic [ADDR_W:0] out_sum;
-  logic [ADDR_W-1:0] in_addend;
-  logic [ADDR_W-1:0] out_addend;
   logic [MAP_W:0] out_row_bytes;
 
   logic overlap;
@@ -180,105 +172,51 @@ module gw_nlu_csr_check
     end
   end
 
-  // range products
+  // input and output ranges
   assign mul_load = (state == CHECK_MUL) && (count == '0);
   assign mul_step = (state == CHECK_MUL) && (count != '0);
-
-  gw_csr_mul #(
-      .A_W(ADDR_W),
-      .B_W(FACTOR_W)
-  ) u_in_ch_mul (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load(mul_load),
-      .step(mul_step),
-      .multiplicand(in_ch_pitch),
-      .multiplier(chans - 1'b1),
-      .product(in_ch_product)
-  );
-
-  gw_csr_mul #(
-      .A_W(ADDR_W),
-      .B_W(FACTOR_W)
-  ) u_in_row_mul (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load(mul_load),
-      .step(mul_step),
-      .multiplicand(in_row_pitch),
-      .multiplier(FACTOR_W'(height - 1'b1)),
-      .product(in_row_product)
-  );
-
-  gw_csr_mul #(
-      .A_W(ADDR_W),
-      .B_W(FACTOR_W)
-  ) u_out_ch_mul (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load(mul_load),
-      .step(mul_step),
-      .multiplicand(out_ch_pitch),
-      .multiplier(chans - 1'b1),
-      .product(out_ch_product)
-  );
-
-  gw_csr_mul #(
-      .A_W(ADDR_W),
-      .B_W(FACTOR_W)
-  ) u_out_row_mul (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load(mul_load),
-      .step(mul_step),
-      .multiplicand(out_row_pitch),
-      .multiplier(FACTOR_W'(height - 1'b1)),
-      .product(out_row_product)
-  );
-
-  // range ends, one 32-bit add per step, carries marking a wrap
+  assign sum_step = (state == CHECK_SUM);
   assign out_row_bytes = out16 ? {width, 1'b0} : {1'b0, width};
 
-  always_comb begin
-    case (count)
-      COUNT_W'(0): begin
-        in_addend  = in_ch_product[ADDR_W-1:0];
-        out_addend = out_ch_product[ADDR_W-1:0];
-      end
-      COUNT_W'(1): begin
-        in_addend  = in_row_product[ADDR_W-1:0];
-        out_addend = out_row_product[ADDR_W-1:0];
-      end
-      default: begin
-        in_addend  = ADDR_W'(width - 1'b1);
-        out_addend = ADDR_W'(out_row_bytes - 1'b1);
-      end
-    endcase
-  end
+  gw_csr_range #(
+      .FACTOR_W(FACTOR_W),
+      .COUNT_W (COUNT_W)
+  ) u_in_range (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mul_load(mul_load),
+      .mul_step(mul_step),
+      .sum(sum_step),
+      .count(count),
+      .base(in_base),
+      .ch_pitch(in_ch_pitch),
+      .row_pitch(in_row_pitch),
+      .last_channel(chans - 1'b1),
+      .last_row(FACTOR_W'(height - 1'b1)),
+      .last_byte(ADDR_W'(width - 1'b1)),
+      .last(in_end),
+      .wrap(in_wrap)
+  );
 
-  assign in_sum  = {1'b0, (count == '0) ? in_base : in_end} + {1'b0, in_addend};
-  assign out_sum = {1'b0, (count == '0) ? out_base : out_end} + {1'b0, out_addend};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_end   <= '0;
-      out_end  <= '0;
-      in_wrap  <= 1'b0;
-      out_wrap <= 1'b0;
-    end else if (state == CHECK_SUM) begin
-      in_end  <= in_sum[ADDR_W-1:0];
-      out_end <= out_sum[ADDR_W-1:0];
-      if (count == '0) begin
-        in_wrap <= in_sum[ADDR_W] || (in_ch_product[RANGE_W-1:ADDR_W] != '0)
-            || (in_row_product[RANGE_W-1:ADDR_W] != '0);
-        out_wrap <= out_sum[ADDR_W] || (out_ch_product[RANGE_W-1:ADDR_W] != '0)
-            || (out_row_product[RANGE_W-1:ADDR_W] != '0);
-      end else begin
-        in_wrap  <= in_wrap || in_sum[ADDR_W];
-        out_wrap <= out_wrap || out_sum[ADDR_W];
-      end
-    end
-  end
+  gw_csr_range #(
+      .FACTOR_W(FACTOR_W),
+      .COUNT_W (COUNT_W)
+  ) u_out_range (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mul_load(mul_load),
+      .mul_step(mul_step),
+      .sum(sum_step),
+      .count(count),
+      .base(out_base),
+      .ch_pitch(out_ch_pitch),
+      .row_pitch(out_row_pitch),
+      .last_channel(chans - 1'b1),
+      .last_row(FACTOR_W'(height - 1'b1)),
+      .last_byte(ADDR_W'(out_row_bytes - 1'b1)),
+      .last(out_end),
+      .wrap(out_wrap)
+  );
 
   // closed intervals, valid only when both ends fit 32 bits
   assign overlap = (out_base <= in_end) && (in_base <= out_end) && !in_place;

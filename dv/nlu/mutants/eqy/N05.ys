@@ -1,8 +1,8 @@
-read_slang @ROOT@/rtl/pkg/gw_pkg.sv @ROOT@/rtl/nlu/pkg/gw_nlu_pkg.sv @ROOT@/rtl/csr/gw_csr_mul.sv gold.sv --top gw_nlu_csr_check
+read_slang @ROOT@/rtl/pkg/gw_pkg.sv @ROOT@/rtl/nlu/pkg/gw_nlu_pkg.sv @ROOT@/rtl/csr/gw_csr_mul.sv @ROOT@/rtl/csr/gw_csr_range.sv gold.sv --top gw_nlu_csr_check
 prep -flatten -top gw_nlu_csr_check
 rename gw_nlu_csr_check gold
 design -stash gold
-read_slang @ROOT@/rtl/pkg/gw_pkg.sv @ROOT@/rtl/nlu/pkg/gw_nlu_pkg.sv @ROOT@/rtl/csr/gw_csr_mul.sv gate.sv --top gw_nlu_csr_check
+read_slang @ROOT@/rtl/pkg/gw_pkg.sv @ROOT@/rtl/nlu/pkg/gw_nlu_pkg.sv @ROOT@/rtl/csr/gw_csr_mul.sv @ROOT@/rtl/csr/gw_csr_range.sv gate.sv --top gw_nlu_csr_check
 prep -flatten -top gw_nlu_csr_check
 rename gw_nlu_csr_check gate
 design -stash gate

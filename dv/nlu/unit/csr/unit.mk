@@ -3,6 +3,7 @@ ROOT ?= .
 NLU_CSR_BUILD := $(ROOT)/build/nlu/csr
 NLU_CSR_SEED ?= 1
 NLU_CSR_SOURCES := \
+	+incdir+$(ROOT)/dv/unit/csr \
 	-F $(ROOT)/rtl/pkg/pkg.f \
 	$(ROOT)/rtl/if/gw_apb_if.sv \
 	$(ROOT)/rtl/lib/gw_fifo.sv \
@@ -10,6 +11,9 @@ NLU_CSR_SOURCES := \
 	$(ROOT)/rtl/nlu/if/gw_nlu_desc_if.sv \
 	-F $(ROOT)/rtl/nlu/csr/csr.f \
 	$(ROOT)/rtl/chk/gw_fifo_chk.sv \
+	$(ROOT)/rtl/chk/gw_csr_apb_chk.sv \
+	$(ROOT)/rtl/chk/gw_csr_queue_chk.sv \
+	$(ROOT)/rtl/chk/gw_csr_status_chk.sv \
 	$(ROOT)/rtl/nlu/chk/gw_nlu_csr_chk.sv \
 	$(ROOT)/dv/nlu/unit/csr/tb_gw_nlu_csr.sv
 

@@ -80,84 +80,7 @@ module tb_gw_csr;
     tb_cycle <= tb_cycle + 1;
   end
 
-  task automatic check(input bit ok, input string what);
-    if (!ok) begin
-      errors++;
-      $display("ERROR at cycle %0d: %s", tb_cycle, what);
-    end
-  endtask
-
-  // APB requester, called and returning at a falling edge
-  task automatic apb_xfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                          input logic [3:0] strb, output logic [31:0] rdata, output bit err,
-                          output int waits);
-    apb.psel = 1'b1;
-    apb.penable = 1'b0;
-    apb.pwrite = write;
-    apb.paddr = addr;
-    apb.pwdata = data;
-    apb.pstrb = strb;
-    apb.pprot = 3'd0;
-    check(!apb.pready, "pready in setup phase");
-    @(negedge clk);
-    apb.penable = 1'b1;
-    waits = 0;
-    while (!apb.pready) begin
-      check(!apb.pslverr, "pslverr without pready");
-      @(negedge clk);
-      waits++;
-      if (waits > 4 * PUSH_WAIT_MAX) begin
-        check(1'b0, "APB transfer hangs");
-        break;
-      end
-    end
-    rdata = apb.prdata;
-    err   = apb.pslverr;
-    @(negedge clk);
-    apb.psel = 1'b0;
-    apb.penable = 1'b0;
-  endtask
-
-  task automatic write_strb(input logic [11:0] addr, input logic [31:0] data,
-                            input logic [3:0] strb);
-    logic [31:0] rdata;
-    bit err;
-    int waits;
-    apb_xfer(1'b1, addr, data, strb, rdata, err, waits);
-    check(!err, $sformatf("pslverr on write to %03h", addr));
-    check(waits == 0, $sformatf("write to %03h took %0d wait states", addr, waits));
-  endtask
-
-  task automatic write(input logic [11:0] addr, input logic [31:0] data);
-    write_strb(addr, data, 4'hf);
-  endtask
-
-  task automatic read(input logic [11:0] addr, output logic [31:0] data);
-    bit err;
-    int waits;
-    apb_xfer(1'b0, addr, '0, '0, data, err, waits);
-    check(!err, $sformatf("pslverr on read of %03h", addr));
-    check(waits == 0, $sformatf("read of %03h took %0d wait states", addr, waits));
-  endtask
-
-  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] value,
-                            input string what = "");
-    logic [31:0] data;
-    read(addr, data);
-    check(data === value, $sformatf("%s reg %03h read %08h, expected %08h", what, addr, data, value
-          ));
-  endtask
-
-  task automatic push(output bit refused, output int waits);
-    logic [31:0] rdata;
-    apb_xfer(1'b1, PUSH, 32'h1, 4'hf, rdata, refused, waits);
-    check(waits <= PUSH_WAIT_MAX, $sformatf("push took %0d wait states", waits));
-    push_waits_max = (waits > push_waits_max) ? waits : push_waits_max;
-  endtask
-
-  task automatic idle(input int cycles);
-    repeat (cycles) @(negedge clk);
-  endtask
+  `include "gw_csr_tb_bus.svh"
 
   // reference checks and shapes
   function automatic int model_check(input stage_t s, input bit blocked, input int slots,
@@ -364,25 +287,7 @@ module tb_gw_csr;
     end
   end
 
-  // staging and records
-  int next_layer;
-  stage_t stage;
-
-  task automatic write_stage(input stage_t s);
-    for (int i = 0; i < STAGE_WORDS; i++) begin
-      write(D_IN_BASE + 12'(4 * i), s[i]);
-    end
-    stage = s;
-  endtask
-
-  task automatic status_slots(output int slots, output bit blocked);
-    logic [31:0] status;
-    logic [31:0] err;
-    read(STATUS, status);
-    read(ERR_STATUS, err);
-    slots   = int'(status[7:4]) + int'(status[11:8]);
-    blocked = status[1] || (err != 0);
-  endtask
+  `include "gw_csr_tb_stage.svh"
 
   // push the staged descriptor and check the answer against the model
   task automatic push_checked(input int expect_code = -1, output int code);
@@ -436,47 +341,6 @@ module tb_gw_csr;
     expect_reg(REC_FIRST_BEAT, e.first_beat, "REC_FIRST_BEAT");
     expect_reg(REC_LAST_BEAT, e.last_beat, "REC_LAST_BEAT");
     write(REC_POP, 32'h0);
-  endtask
-
-  task automatic pop_all();
-    logic [31:0] data;
-    read(REC_INFO, data);
-    while (data[31]) begin
-      check_record();
-      read(REC_INFO, data);
-    end
-  endtask
-
-  task automatic wait_quiet(input int limit = 20000);
-    logic [31:0] status;
-    int polls;
-    polls = 0;
-    do begin
-      idle(4);
-      read(STATUS, status);
-      polls++;
-    end while ((status[7:4] != 0 || status[1]) && polls < limit);
-    check(polls < limit, "engine never went quiet");
-  endtask
-
-  task automatic clear_errors();
-    write(ERR_STATUS, 32'h3f);
-    write(IRQ_STATUS, 32'h3);
-  endtask
-
-  task automatic do_reset(input int cycles);
-    @(negedge clk);
-    rst_n = 1'b0;
-    apb.psel = 1'b0;
-    apb.penable = 1'b0;
-    repeat (cycles) begin
-      @(negedge clk);
-      check(!apb.pready, "pready in reset");
-    end
-    rst_n = 1'b1;
-    expect_desc.delete();
-    expect_record.delete();
-    next_layer = 0;
   endtask
 
   // a legal layer with separate regions for its tensors

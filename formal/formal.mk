@@ -68,7 +68,7 @@ formal-sim-dma-squash:
 
 formal-sim-csr:
 	mkdir -p $(FORMAL_BUILD)/sim_csr
-	cd $(FORMAL_BUILD)/sim_csr && verilator $(VLT_FLAGS) -DGW_FV_TOP=gw_csr_fv $(VLT_PKG) \
+	cd $(FORMAL_BUILD)/sim_csr && verilator $(VLT_FLAGS) -DGW_FV_TOP=gw_csr_fv +incdir+$(FORMAL_SRC) $(VLT_PKG) \
 	  $(CSR_SHARED) $(ROOT)/rtl/csr/gw_csr.sv $(ROOT)/rtl/chk/gw_csr_chk.sv \
 	  $(FORMAL_SRC)/gw_csr_check_fv.sv $(FORMAL_SRC)/gw_csr_fv.sv $(FORMAL_SRC)/gw_sim_fv.sv \
 	  > build.log 2>&1 || (tail -40 build.log; exit 1)

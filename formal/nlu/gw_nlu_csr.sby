@@ -23,5 +23,5 @@ opt -fast
 rtl ../../rtl
 formal/nlu/gw_nlu_csr_fv.sv gw_nlu_csr_fv.sv
 formal/nlu/gw_nlu_csr_check_fv.sv gw_nlu_csr_check_fv.sv
-formal/gw_csr_fv_env.svh ../gw_csr_fv_env.svh
-formal/gw_csr_fv_props.svh ../gw_csr_fv_props.svh
+formal/nlu/gw_csr_fv_env.svh ../gw_csr_fv_env.svh
+formal/nlu/gw_csr_fv_props.svh ../gw_csr_fv_props.svh

@@ -38,7 +38,7 @@ module gw_nlu_csr_fv
       .irq_error(irq_error)
   );
 
-  `include "../gw_csr_fv_env.svh"
+  `include "gw_csr_fv_env.svh"
 
 `ifdef GW_FV_ENTRIES
   // every queue entry matches the ring of accepted pushes and every pointer pair its count
@@ -121,6 +121,6 @@ module gw_nlu_csr_fv
   assign reach = (pop_ptr == PTR_W'(2)) && pops_in_order && (ring_tag[1] != first_tag);
 `endif
 
-  `include "../gw_csr_fv_props.svh"
+  `include "gw_csr_fv_props.svh"
 
 endmodule

@@ -17,7 +17,7 @@ formal-nlu-csr:
 
 formal-sim-nlu-csr:
 	mkdir -p $(NLU_FORMAL_BUILD)/sim_csr
-	cd $(NLU_FORMAL_BUILD)/sim_csr && verilator $(VLT_FLAGS) -DGW_FV_TOP=gw_nlu_csr_fv $(VLT_PKG) \
+	cd $(NLU_FORMAL_BUILD)/sim_csr && verilator $(VLT_FLAGS) -DGW_FV_TOP=gw_nlu_csr_fv +incdir+$(FORMAL_SRC) $(VLT_PKG) \
 	  -F $(ROOT)/rtl/nlu/pkg/pkg.f -F $(ROOT)/rtl/nlu/if/if.f $(CSR_SHARED) $(ROOT)/rtl/nlu/csr/gw_nlu_csr.sv \
 	  $(ROOT)/rtl/nlu/chk/gw_nlu_csr_chk.sv $(NLU_FORMAL_SRC)/gw_nlu_csr_check_fv.sv \
 	  $(NLU_FORMAL_SRC)/gw_nlu_csr_fv.sv $(FORMAL_SRC)/gw_sim_fv.sv > build.log 2>&1 \

@@ -287,8 +287,8 @@ module gw_csr
 
   assign desc.desc = desc_t'(desc_out_data);
 
-  // an abort that meets the last record can reach gw_seq after it has let go of every layer, so
-  // it is logged as if nothing had been pending, and so is one that missed its layer that way
+  // an abort with nothing pending sets ABORT at once, and so does one whose pulse reaches gw_seq
+  // only after the last pending layer completed OK
   assign abort_idle = abort_write && !abort_live;
   assign abort_set = abort_idle
       || (abort_wait && last_pending_done && (desc.done.cause == CAUSE_OK));

@@ -89,8 +89,9 @@ failures are logged. Everything else is shared.
    * - Module
      - Function
    * - gw_csr_pkg
-     - Offsets and fields of the registers both blocks have, and the push
-       verdicts (pass, blocked, no slot).
+     - Offsets and fields of the registers both blocks have, the push
+       verdicts (pass, blocked, no slot) and the byte strobe merge of a
+       staging write.
    * - gw_csr_apb
      - APB4 completer. Reads complete without a wait state from a flop
        loaded in the setup phase. A ``PUSH`` write waits for the push check
@@ -109,9 +110,11 @@ failures are logged. Everything else is shared.
        the channel and row offsets, and one 32-bit adder sums the terms over
        three cycles.
 
-The bound checkers follow the same split: ``gw_csr_apb_chk``,
-``gw_csr_queue_chk`` and ``gw_csr_status_chk`` serve both blocks, and
-``gw_csr_chk`` keeps the engine's layer order checks.
+The bound checkers follow the same split. ``gw_csr_apb_chk``,
+``gw_csr_queue_chk`` and ``gw_csr_status_chk`` are bound to the shared
+modules, and ``gw_csr_order_chk``, which checks that descriptors leave and
+records return in push order, is bound to each block by the block's own
+checker file.
 
 Local stores
 ------------

@@ -14,7 +14,7 @@ CSR_TASKS := order registers reach
 VLT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -O1 \
   --top-module gw_sim_fv -Mdir obj -o Vsim
 CSR_SHARED := $(addprefix $(ROOT)/rtl/csr/,gw_csr_pkg.sv gw_csr_apb.sv gw_csr_queue.sv gw_csr_status.sv) \
-  $(addprefix $(ROOT)/rtl/chk/,gw_csr_apb_chk.sv gw_csr_queue_chk.sv gw_csr_status_chk.sv)
+  $(addprefix $(ROOT)/rtl/chk/,gw_csr_apb_chk.sv gw_csr_queue_chk.sv gw_csr_status_chk.sv gw_csr_order_chk.sv)
 VLT_PKG := -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/if/if.f -F $(ROOT)/rtl/lib/lib.f \
   $(ROOT)/rtl/chk/gw_fifo_chk.sv
 

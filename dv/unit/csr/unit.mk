@@ -13,6 +13,7 @@ CSR_SOURCES := \
 	$(ROOT)/rtl/chk/gw_csr_apb_chk.sv \
 	$(ROOT)/rtl/chk/gw_csr_queue_chk.sv \
 	$(ROOT)/rtl/chk/gw_csr_status_chk.sv \
+	$(ROOT)/rtl/chk/gw_csr_order_chk.sv \
 	$(ROOT)/rtl/chk/gw_csr_chk.sv \
 	$(ROOT)/dv/unit/csr/tb_gw_csr.sv
 

@@ -14,6 +14,7 @@ NLU_CSR_SOURCES := \
 	$(ROOT)/rtl/chk/gw_csr_apb_chk.sv \
 	$(ROOT)/rtl/chk/gw_csr_queue_chk.sv \
 	$(ROOT)/rtl/chk/gw_csr_status_chk.sv \
+	$(ROOT)/rtl/chk/gw_csr_order_chk.sv \
 	$(ROOT)/rtl/nlu/chk/gw_nlu_csr_chk.sv \
 	$(ROOT)/dv/nlu/unit/csr/tb_gw_nlu_csr.sv
 

@@ -74,6 +74,11 @@ class gw_nlu_tb_rand_seq;
   bit [15:0] next_tag;
   gw_nlu_tb_desc chain_descs[$];
 
+  // error ranges of the current segment
+  bit [31:0] range_address[$];
+  bit range_write[$];
+  bit range_decerr[$];
+
   function new(int run_seed);
     seed = run_seed;
     rng = new(longint'(run_seed) * 7919 + 29);
@@ -300,12 +305,30 @@ class gw_nlu_tb_rand_seq;
     end
   endfunction
 
-  // an error range on one input or output element byte of a descriptor
-  function void error_range(gw_nlu_tb_desc desc, int fault);
+  // whether a burst of desc touches the 16-byte word of address, as the model counts it
+  function bit meets(gw_nlu_tb_desc desc, bit [31:0] address, bit on_write);
+    longint length = on_write ? longint'(desc.element_bytes()) * desc.width : desc.width;
+    longint word = longint'(address) >> 4;
+    for (int c = 0; c < desc.channels; c++)
+      for (int y = 0; y < desc.height; y++) begin
+        longint first = on_write ? longint'(desc.out_address(c, y, 0)) :
+            longint'(desc.in_address(c, y, 0));
+        if (word >= first >> 4 && word <= (first + length - 1) >> 4) return 1;
+      end
+    return 0;
+  endfunction
+
+  // An error range on one input or output element byte of a descriptor. A descriptor that meets
+  // an SLVERR and a DECERR range fails with whichever response comes first, so a range that
+  // shares a descriptor with an earlier range of the other response takes that response. This
+  // draws no random value, so runs without such a pair are unchanged.
+  function void error_range(gw_nlu_tb_desc desc, int fault, gw_nlu_tb_desc segment_descs[$]);
     int c = rng.range(0, desc.channels - 1);
     int y = rng.range(0, desc.height - 1);
     int x = rng.range(0, desc.width - 1);
     bit [31:0] address;
+    bit on_write;
+    bit decerr;
     case (rng.range(0, 3))
       0: begin
         c = 0;
@@ -319,9 +342,23 @@ class gw_nlu_tb_rand_seq;
       end
       default: ;
     endcase
-    address = fault < 2 ? desc.in_address(c, y, x) : desc.out_address(c, y, x);
+    on_write = fault >= 2;
+    decerr = fault[0];
+    address = on_write ? desc.out_address(c, y, x) : desc.in_address(c, y, x);
+    foreach (range_address[i])
+      if (range_decerr[i] != decerr)
+        foreach (segment_descs[j])
+          if (meets(segment_descs[j], range_address[i], range_write[i]) &&
+              meets(segment_descs[j], address, on_write)) begin
+            decerr = range_decerr[i];
+            lines.push_back("# response taken from an earlier range that a descriptor also meets");
+            break;
+          end
+    range_address.push_back(address);
+    range_write.push_back(on_write);
+    range_decerr.push_back(decerr);
     lines.push_back($sformatf("error %0h %0h %s %s", address, address,
-                              fault < 2 ? "read" : "write", fault[0] ? "decerr" : "slverr"));
+                              on_write ? "write" : "read", decerr ? "decerr" : "slverr"));
   endfunction
 
   function void error_segment();
@@ -329,11 +366,15 @@ class gw_nlu_tb_rand_seq;
     int target = rng.range(0, segment.count - 1);
     int later = segment.second_fault && target + 1 < segment.count ?
         rng.range(target + 1, segment.count - 1) : -1;
+    range_address.delete();
+    range_write.delete();
+    range_decerr.delete();
     for (int i = 0; i < segment.count; i++) begin
       gw_nlu_tb_desc desc = independent(0);
       if (desc == null) continue;
-      if (i == target) error_range(desc, segment.fault);
-      if (i == later) error_range(desc, rng.range(0, 3));
+      descs.push_back(desc);
+      if (i == target) error_range(desc, segment.fault, descs);
+      if (i == later) error_range(desc, rng.range(0, 3), descs);
     end
   endfunction
 
@@ -341,10 +382,14 @@ class gw_nlu_tb_rand_seq;
     int target;
     chain_segment(0);
     if (chain_descs.size() == 0) return;
+    range_address.delete();
+    range_write.delete();
+    range_decerr.delete();
     target = rng.range(0, chain_descs.size() - 1);
-    error_range(chain_descs[target], segment.fault);
+    error_range(chain_descs[target], segment.fault, chain_descs);
     if (segment.second_fault && target + 1 < chain_descs.size())
-      error_range(chain_descs[rng.range(target + 1, chain_descs.size() - 1)], rng.range(0, 3));
+      error_range(chain_descs[rng.range(target + 1, chain_descs.size() - 1)], rng.range(0, 3),
+                  chain_descs);
   endfunction
 
   // the aborted chain pushed again with new tags over the same tensors

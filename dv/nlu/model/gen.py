@@ -113,7 +113,8 @@ class Generator:
         source = None
         if "from" in in_spec:
             source = self.descs[in_spec["from"]]
-            spec.setdefault("W", source.width)
+            # a 16-bit output is read as two bytes an element
+            spec.setdefault("W", source.width * source.out_bytes)
             spec.setdefault("H", source.height)
             spec.setdefault("C", source.channel_count)
         width, height, channels = spec["W"], spec["H"], spec["C"]
@@ -128,8 +129,6 @@ class Generator:
 
         # input placement
         if source is not None:
-            if source.out16:
-                raise GenerationError(f"descriptor {index} reads a 16-bit output")
             desc.in_base = source.out_base
             desc.in_row_pitch, desc.in_ch_pitch = source.out_row_pitch, source.out_ch_pitch
         else:

@@ -390,7 +390,10 @@ Every segment except a reset ends with ``wait_idle``. Tensors are allocated
 afresh with at least 48 bytes between them, so that no two tensors share a
 16-byte word and an error range touches the bursts of one descriptor only,
 except where a chain shares a tensor on purpose. Error bytes are always input
-or output element bytes, never gap bytes between rows. Output pitches never
+or output element bytes, never gap bytes between rows. A second range that a
+descriptor of the segment meets together with the first takes the first
+range's response, because a descriptor that met both SLVERR and DECERR would
+fail with whichever came first. Output pitches never
 let two output elements share a byte. Tags count the descriptors of a run, so
 each is unique.
 
@@ -461,6 +464,14 @@ x − ``ZX`` (SIGMOID and TANH) or from the number of maxima of its vector
        can be running. The drain, the records in the order OK, ABORTED and
        CANCELLED, ``ERR_STATUS``, ``ERR_DESC``, ``ERR_ADDR``, the outputs of
        OK records, and a descriptor after the error is cleared.
+   * - ``nlu_abort_error``
+     - A write-bound descriptor, a descriptor with an SLVERR (odd seeds
+       DECERR) range on its first input byte and a third one queued. The
+       abort is written while ``STATUS.DRAINING`` is set after the error
+       response. Once ``DRAINING`` falls, ``ERR_DESC`` must name the failing
+       descriptor with its cause, ``ERR_STATUS`` must hold its bit and
+       ``ABORT``, and ``ERR_ADDR`` must be one of its error bursts. The
+       records are OK or ABORTED, the error cause, then CANCELLED.
    * - ``nlu_irq``
      - ``irq_done`` and ``irq_error`` against ``IRQ_STATUS`` and
        ``IRQ_ENABLE``: enabled while set, cleared, rising with a record,
@@ -492,6 +503,12 @@ lines. The perf monitor assigns every beat to a descriptor by its address.
      - Cycles without a beat on the busier channel between the last beat of
        one descriptor and the first of the next (``gap_I_J``)
      - At most 64
+   * - ``nlu_perf_short_between_LAYOUT``, 56x56x64 SIGMOID, 1x1x1 SIGMOID and
+       56x56x64 SIGMOID, independent
+     - Idle cycles of the read channel between each pair (``gap_0_1``,
+       ``gap_1_2``), and from the first to the third (``gap_0_2``, printed
+       only)
+     - At most 64 for each pair
    * - ``nlu_perf_dependent``, a 56x56x16 descriptor that reads the output of
        the one before
      - Idle cycles of the read channel between them (``gap_0_1``), and the
@@ -575,7 +592,8 @@ jobs. The engine's plusargs apply, and these are added:
    * - Plusarg
      - Meaning
    * - ``+perf=KIND``
-     - ``rate``, ``back_to_back`` or ``dependent``, for ``+test=nlu_perf``.
+     - ``rate``, ``back_to_back``, ``short_between`` or ``dependent``, for
+       ``+test=nlu_perf``.
    * - ``+perf_func=N``, ``+perf_out16=N``, ``+perf_layout=N``
      - Function code, 16-bit output, and layout (0 planar, 1 rows) of a perf
        case.

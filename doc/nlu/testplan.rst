@@ -104,6 +104,11 @@ only the cases that aim at a feature.
      - ``error_behind_reads_slverr``, ``error_behind_reads_decerr``
    * - Abort in a write burst, with several descriptors running or queued
      - ``abort_in_write_burst``, ``abort_two_running``, ``abort_chain``
+   * - Softmax at 16-bit output over several groups, with a read error, an
+       abort with descriptors queued, and readers of its output
+     - ``softmax_s16_groups``, ``softmax_c16_groups``,
+       ``softmax16_read_slverr``, ``softmax16_abort_queued``,
+       ``softmax16_abort_at``, ``softmax16_chain``
    * - Push checks 3 to 9 and their order
      - ``malformed_checks``
    * - Refusals with checks 1 and 2
@@ -151,6 +156,27 @@ Review findings
      - Exhaustive stage checks
      - ``make nlu-bound`` enumerates the tables and the reciprocal, and the
        evaluator's unit tests compare the RTL stages with ``nlu_num.py``.
+   * - N7
+     - Pass order of softmax at 16-bit output
+     - The ``softmax16_*`` cases, ``softmax_s16_groups`` and
+       ``softmax_c16_groups`` run softmax at 16-bit output on tensors of more
+       than 512 channels, planes of over 1 KiB or more than 512 pixels, so
+       that a descriptor takes several groups. Their expectations come from
+       the specification alone and hold for either pass order. The ports do
+       not show how many groups a run took, so that is not checked.
+   * - N12
+     - A short descriptor between two long ones
+     - ``nlu_perf_short_between_planar`` and ``..._rows`` (``make
+       nlu-perf``) hold the read channel's idle cycles between each pair of
+       56×56×64 SIGMOID, 1×1×1 SIGMOID and 56×56×64 SIGMOID to the
+       specification's 64 cycles. Both miss the goal and are listed in
+       ``dv/known_failures.txt``.
+   * - N14
+     - ``ERR_DESC`` after an abort that meets an error drain
+     - ``dir_nlu_abort_error_s1`` to ``_s6`` write the abort while
+       ``STATUS.DRAINING`` is set after a read error and require the failing
+       descriptor in ``ERR_DESC`` once it falls. The cycles before are not
+       checked, because the specification leaves them open.
 
 Cover points
 ------------

@@ -20,6 +20,7 @@ class gw_nlu_tb_directed;
       "nlu_push_checks": push_checks();
       "nlu_reset_mid": reset_mid_traffic();
       "nlu_abort_write": abort_during_write();
+      "nlu_abort_error": abort_in_error_drain();
       "nlu_irq": interrupts();
       "nlu_perf": performance();
       default: gw_tb_log::error($sformatf("unknown test %s", name));
@@ -435,6 +436,115 @@ class gw_nlu_tb_directed;
     env.conclude();
   endtask
 
+  // An abort written while an error drain waits for a long descriptor ahead of the failing one.
+  // The records ahead can be ABORTED, and ERR_DESC must name the failing descriptor once
+  // STATUS.DRAINING has fallen.
+  task abort_in_error_drain();
+    gw_nlu_tb_desc ahead;
+    gw_nlu_tb_desc failing;
+    gw_nlu_tb_desc later;
+    gw_nlu_tb_desc after;
+    gw_tb_error_range_t range;
+    bit [31:0] value;
+    bit [31:0] logged;
+    bit [31:0] status;
+    bit [31:0] address;
+    bit [31:0] bursts[$];
+    int cause = env.plan.seed[0] ? gw_tb_env::CauseDecerr : gw_tb_env::CauseSlverr;
+    int mark;
+    int early;
+    longint start;
+    env.plan.rd_latency_min = 20;
+    env.plan.rd_latency_max = 120;
+    env.plan.wr_latency_min = 100;
+    env.plan.wr_latency_max = 300;
+    env.configure_from_plusargs();
+    env.reset(rng.range(2, 12));
+    env.write(env.RegIrqEnable, 32'h3);
+
+    // a write-bound descriptor ahead, so that its writes hold the drain open
+    ahead = make_desc(rng.range(FUNC_SIGMOID, FUNC_TANH), 1, rng.range(48, 64), rng.range(12, 16),
+                      rng.range(12, 16));
+    failing = make_desc(rng.range(FUNC_SIGMOID, FUNC_SOFTMAX_S), rng.coin(), rng.range(8, 40),
+                        rng.range(2, 8), rng.range(2, 8));
+    later = small_desc();
+    range.low = failing.in_address(0, 0, 0);
+    range.high = range.low;
+    range.on_read = 1;
+    range.on_write = 0;
+    range.resp = cause == gw_tb_env::CauseDecerr ? 2'b11 : 2'b10;
+    env.plan.error_ranges.push_back(range);
+    allow_output(ahead);
+    allow_output(failing);
+    allow_output(later);
+    env.perf.add(ahead);
+    env.perf.add(failing);
+    env.perf.add(later);
+    expect_record(ahead.tag, CauseAbortGroup, steep_count(ahead));
+    expect_record(failing.tag, cause, -1);
+    expect_record(later.tag, gw_tb_env::CauseCancelled, 0);
+    mark = env.axi.error_addresses.size();
+    push(ahead);
+    push(failing);
+    push(later);
+
+    // the error response, then the drain
+    start = env.cycle;
+    while (!(env.axi_vif.rvalid && env.axi_vif.rready && env.axi_vif.rresp[1]) &&
+           env.cycle - start < 400000)
+      env.wait_cycles(1);
+    env.wait_cycles(rng.range(0, 40));
+    env.read(env.RegStatus, value);
+    if (!value[1]) begin
+      gw_tb_log::error($sformatf("STATUS %08h without DRAINING after the error response", value));
+      env.finish();
+    end
+
+    env.sample_abort();
+    env.write(env.RegCtrl, 32'h1, 4'(rng.next()));
+    env.abort_cycle = env.cycle;
+    gw_tb_log::info($sformatf("abort in the error drain after %0d W beats of %04h",
+                              env.perf.w_beats[0], ahead.tag));
+
+    // ERR_DESC may name an ABORTED descriptor while the drain runs, but not after it
+    start = env.cycle;
+    do begin
+      env.read(env.RegStatus, value);
+      env.read(env.RegErrLayer, logged);
+      if (value[1] && logged[15:0] == ahead.tag) early++;
+    end while (value[1] && env.cycle - start < 400000);
+    if (value[1]) begin
+      gw_tb_log::error($sformatf("STATUS %08h long after the abort", value));
+      env.finish();
+    end
+    env.read(env.RegErrLayer, logged);
+    env.read(env.RegErrStatus, status);
+    env.read(env.RegErrAddr, address);
+    gw_tb_log::info($sformatf("ERR_DESC named %04h in %0d polls during the drain", ahead.tag, early));
+    if (logged != {12'd0, 4'(cause), failing.tag})
+      gw_tb_log::error($sformatf("ERR_DESC %08h after DRAINING fell, expected tag %04h cause %0d",
+                                 logged, failing.tag, cause));
+    if (status != ((32'h1 << cause) | 32'h20))
+      gw_tb_log::error($sformatf("ERR_STATUS %02h after an abort in an error drain, expected %02h",
+                                 status, (32'h1 << cause) | 32'h20));
+    for (int i = mark; i < env.axi.error_addresses.size(); i++)
+      bursts.push_back(env.axi.error_addresses[i]);
+    if (!(address inside {bursts}))
+      gw_tb_log::error($sformatf("ERR_ADDR %08h is no burst of %04h with an error response",
+                                 address, failing.tag));
+
+    // OK or ABORTED ahead, the error cause, then CANCELLED
+    env.collect(1);
+    if (env.record_of_desc[0].cause == gw_tb_env::CauseOk) check_output(ahead);
+    env.expect_read(env.RegErrLayer, {12'd0, 4'(cause), failing.tag}, "ERR_DESC after the records");
+    env.wait_idle();
+
+    after = small_desc();
+    expect_ok(after);
+    push(after);
+    env.conclude();
+  endtask
+
   task wait_read_of(gw_nlu_tb_desc desc);
     longint start = env.cycle;
     longint low = longint'(desc.in_base) & ~64'hf;
@@ -574,6 +684,12 @@ class gw_nlu_tb_directed;
         for (int i = 0; i < 4; i++)
           expect_ok(make_desc(out16 ? i % 2 : (func + i) % 4, 1'(out16), 56, 56, 16, layout));
       end
+      // a one-element descriptor between two long ones
+      "short_between": begin
+        expect_ok(make_desc(FUNC_SIGMOID, 0, 56, 56, 64, layout));
+        expect_ok(make_desc(FUNC_SIGMOID, 0, 1, 1, 1, layout));
+        expect_ok(make_desc(FUNC_SIGMOID, 0, 56, 56, 64, layout));
+      end
       default: expect_ok(make_desc(func, 1'(out16), 56, 56, 64, layout));
     endcase
     foreach (descs[i]) begin
@@ -584,6 +700,11 @@ class gw_nlu_tb_directed;
     case (kind)
       "dependent": env.perf.report_dependent(0, 1, env.plan.rd_latency_min + env.plan.wr_latency_min);
       "back_to_back": for (int i = 0; i + 1 < descs.size(); i++) env.perf.report_idle(i, i + 1);
+      "short_between": begin
+        env.perf.report_idle(0, 1);
+        env.perf.report_idle(1, 2);
+        env.perf.report_gap(0, 2, 0);
+      end
       default: env.perf.report_rate(0);
     endcase
   endtask

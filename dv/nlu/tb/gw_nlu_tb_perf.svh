@@ -178,6 +178,18 @@ class gw_nlu_tb_perf;
     check_gap_max(first, second, IdleGoal, write_bound(first));
   endfunction
 
+  // idle cycles of one channel between two descriptors, printed without a goal
+  function void report_gap(int first, int second, bit on_write);
+    longint idle = on_write ? w_idle_first[second] - w_idle_last[first] :
+        r_idle_first[second] - r_idle_last[first];
+    if ((on_write ? last_w[first] : last_r[first]) < 0 ||
+        (on_write ? first_w[second] : first_r[second]) < 0) begin
+      gw_tb_log::error($sformatf("descriptors %0d and %0d have no beats to compare", first, second));
+      return;
+    end
+    $display("PERF gap_%0d_%0d %0d", first, second, idle < 0 ? 0 : idle);
+  endfunction
+
   // checks of a stimulus file, by descriptor number in file order
   function void check_beat_cycles(int index, real fraction, bit on_write, longint rec_cycles);
     longint beats = on_write ? w_beats[index] : r_beats[index];

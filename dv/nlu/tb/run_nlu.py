@@ -26,6 +26,7 @@ runner.DIRECTED = {
     "nlu_push_checks": [1, 2, 3],
     "nlu_reset_mid": list(range(1, 9)),
     "nlu_abort_write": list(range(1, 9)),
+    "nlu_abort_error": list(range(1, 7)),
     "nlu_irq": [1, 2, 3],
 }
 
@@ -37,7 +38,7 @@ DRAWN = Path(__file__).resolve().parents[1] / "tests" / "cases" / "drawn"
 
 
 def perf_cases():
-    """Every function in both layouts, back-to-back runs and a dependent pair."""
+    """Every function in both layouts, back-to-back runs, a dependent pair and a short middle one."""
     cases = []
     for layout, layout_code in LAYOUTS.items():
         for function, code in FUNCTIONS.items():
@@ -50,6 +51,8 @@ def perf_cases():
                        ["+perf=back_to_back", "+perf_out16=0", f"+perf_layout={layout_code}"]))
         cases.append((f"nlu_perf_back_to_back_write_{layout}",
                        ["+perf=back_to_back", "+perf_out16=1", f"+perf_layout={layout_code}"]))
+        cases.append((f"nlu_perf_short_between_{layout}",
+                       ["+perf=short_between", f"+perf_layout={layout_code}"]))
     cases.append(("nlu_perf_dependent", ["+perf=dependent", "+perf_layout=0"]))
     return [
         runner.Case(name=name, seed=runner.name_seed(name), directed="nlu_perf", perf=True,

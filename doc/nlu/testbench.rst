@@ -390,10 +390,10 @@ Every segment except a reset ends with ``wait_idle``. Tensors are allocated
 afresh with at least 48 bytes between them, so that no two tensors share a
 16-byte word and an error range touches the bursts of one descriptor only,
 except where a chain shares a tensor on purpose. Error bytes are always input
-or output element bytes, never gap bytes between rows. A second range that a
-descriptor of the segment meets together with the first takes the first
-range's response, because a descriptor that met both SLVERR and DECERR would
-fail with whichever came first. Output pitches never
+or output element bytes, never gap bytes between rows. When the first descriptor
+of a segment that meets an error range also meets the second range, the
+second takes the response of the first, because that descriptor would
+otherwise fail with whichever response came first. Output pitches never
 let two output elements share a byte. Tags count the descriptors of a run, so
 each is unique.
 

@@ -520,7 +520,8 @@ class gw_nlu_tb_directed;
     env.read(env.RegErrLayer, logged);
     env.read(env.RegErrStatus, status);
     env.read(env.RegErrAddr, address);
-    gw_tb_log::info($sformatf("ERR_DESC named %04h in %0d polls during the drain", ahead.tag, early));
+    gw_tb_log::info($sformatf("ERR_DESC named %04h in %0d polls during the drain", ahead.tag,
+                              early));
     if (logged != {12'd0, 4'(cause), failing.tag})
       gw_tb_log::error($sformatf("ERR_DESC %08h after DRAINING fell, expected tag %04h cause %0d",
                                  logged, failing.tag, cause));

@@ -318,10 +318,11 @@ class gw_nlu_tb_rand_seq;
     return 0;
   endfunction
 
-  // An error range on one input or output element byte of a descriptor. A descriptor that meets
-  // an SLVERR and a DECERR range fails with whichever response comes first, so a range that
-  // shares a descriptor with an earlier range of the other response takes that response. This
-  // draws no random value, so runs without such a pair are unchanged.
+  // An error range on one input or output element byte of a descriptor. The first descriptor of
+  // the segment that meets a range fails, and if it met an SLVERR and a DECERR range its cause
+  // would depend on which response came first, so a range that it meets together with an
+  // earlier range of the other response takes that response. This draws no random value, so
+  // runs without such a pair are unchanged.
   function void error_range(gw_nlu_tb_desc desc, int fault, gw_nlu_tb_desc segment_descs[$]);
     int c = rng.range(0, desc.channels - 1);
     int y = rng.range(0, desc.height - 1);
@@ -347,13 +348,15 @@ class gw_nlu_tb_rand_seq;
     address = on_write ? desc.out_address(c, y, x) : desc.in_address(c, y, x);
     foreach (range_address[i])
       if (range_decerr[i] != decerr)
-        foreach (segment_descs[j])
-          if (meets(segment_descs[j], range_address[i], range_write[i]) &&
-              meets(segment_descs[j], address, on_write)) begin
+        foreach (segment_descs[j]) begin
+          bit earlier = meets(segment_descs[j], range_address[i], range_write[i]);
+          bit current = meets(segment_descs[j], address, on_write);
+          if (earlier && current) begin
             decerr = range_decerr[i];
-            lines.push_back("# response taken from an earlier range that a descriptor also meets");
-            break;
+            lines.push_back("# response of an earlier range that the failing descriptor meets");
           end
+          if (earlier || current) break;
+        end
     range_address.push_back(address);
     range_write.push_back(on_write);
     range_decerr.push_back(decerr);

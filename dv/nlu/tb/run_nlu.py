@@ -38,7 +38,7 @@ DRAWN = Path(__file__).resolve().parents[1] / "tests" / "cases" / "drawn"
 
 
 def perf_cases():
-    """Every function in both layouts, back-to-back runs, a dependent pair and a short middle one."""
+    """Every function in both layouts, back-to-back runs, a short middle run, a dependent pair."""
     cases = []
     for layout, layout_code in LAYOUTS.items():
         for function, code in FUNCTIONS.items():

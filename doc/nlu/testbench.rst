@@ -390,12 +390,12 @@ Every segment except a reset ends with ``wait_idle``. Tensors are allocated
 afresh with at least 48 bytes between them, so that no two tensors share a
 16-byte word and an error range touches the bursts of one descriptor only,
 except where a chain shares a tensor on purpose. Error bytes are always input
-or output element bytes, never gap bytes between rows. When the first descriptor
-of a segment that meets an error range also meets the second range, the
-second takes the response of the first, because that descriptor would
-otherwise fail with whichever response came first. Output pitches never
-let two output elements share a byte. Tags count the descriptors of a run, so
-each is unique.
+or output element bytes, never gap bytes between rows. When the first
+descriptor of a segment that meets an error range also meets the second range,
+the second takes the response of the first, because that descriptor would
+otherwise fail with whichever response came first. Output pitches never let
+two output elements share a byte. Tags count the descriptors of a run, so each
+is unique.
 
 ``gw_nlu_tb_rand_desc`` solves small control fields with ``randomize()`` and
 draws the values from them in ``post_randomize`` with the run's own

@@ -249,9 +249,10 @@ Nonlinear unit
 --------------
 
 Rows N1 to N5 come from the review of the nonlinear unit's plan before its
-design, and rows N6 to N14 from the review of its flow-control rules as built
+design, rows N6 to N14 from the review of its flow-control rules as built
 (the input stream, the output slots, the pass order, squash and flush, and
-the error outcomes). Their tests are case files in ``dv/nlu/tests/cases`` run by
+the error outcomes), and rows N15 to N19 from the review of the change that
+runs a group's OUT pass beside the next group's SUM pass. Their tests are case files in ``dv/nlu/tests/cases`` run by
 ``make nlu-test``, the ``nlu_perf_*`` cases of ``make nlu-perf``, and the
 stage checks of ``make nlu-bound``.
 
@@ -369,8 +370,9 @@ stage checks of ``make nlu-bound``.
        as they complete during the drain, and only a completion that meets
        the abort can get either outcome.
      - The sequencer unit tests of an abort during an error drain
-       (``make unit-nlu-seq``). No top-level case combines the two, because
-       the model refuses timing-dependent cases.
+       (``make unit-nlu-seq``), and at top level ``dir_nlu_abort_error_s1``
+       to ``_s6`` (``make nlu-test``), where the abort meets the error drain
+       with the descriptor ahead ABORTED.
    * - N12
      - A short descriptor between two long ones (56×56×64 SIGMOID, 1×1×1,
        56×56×64 SIGMOID): the third waits for the first to retire every
@@ -379,7 +381,8 @@ stage checks of ``make nlu-bound``.
      - medium
      - Not fixed. A third table set, or a gap goal stated for such runs, is
        the proposed fix. Listed in the known issues.
-     - No case yet. Listed as a weakness found by review.
+     - ``nlu_perf_short_between_planar`` and ``_rows`` (``make nlu-perf``),
+       known failures at 181 and 246 idle read cycles.
    * - N13
      - At 16-bit output a softmax group sized by input bytes can need more
        output slots than intended (a 1,025-byte plane takes two OUT commands
@@ -396,5 +399,53 @@ stage checks of ``make nlu-bound``.
      - Not fixed. Software reads ``ERR_DESC`` after ``STATUS.DRAINING``
        falls, when it holds the failing descriptor. Listed in the known
        issues.
-     - ``unit-nlu-csr`` checks the final value. No check of the cycles in
-       between.
+     - ``unit-nlu-csr`` and ``dir_nlu_abort_error_s1`` to ``_s6``
+       (``make nlu-test``) check the value once ``STATUS.DRAINING`` falls.
+       No check of the cycles in between.
+   * - N15
+     - SOFTMAX_C row-interleaved, W = 56, H = 57, C = 2: the last group is one
+       row, so its only SUM command (with ``group_last``) can follow the first
+       OUT command of the group before and ask for a second reciprocal stream
+       while the first still runs, which the reduce unit cannot hold.
+     - high
+     - None needed in the RTL: every phase starts with an OUT command, and an
+       OUT beat waits for every reciprocal of its set, so the earlier stream
+       has ended before any SUM beat passes the hold stage. The one-stream
+       rule is now asserted in the reduce unit's checker and stated in the
+       architecture.
+     - ``softmax_short_last_group`` (``make nlu-test``) and the reduce
+       checker's stream assertion in every run.
+   * - N16
+     - SOFTMAX_S at 16-bit output on a row-interleaved 56×56×64 tensor: the
+       last group's OUT pass still runs alone at the write channel's rate, so
+       the budget gives about 1.251 cycles per read beat.
+     - high
+     - Not fixed. Measured 1.250, 14 cycles over. A short last group (16,
+       16, 16, 8, 8 channels) gave 1.318 and groups of 8 or 32 channels were
+       worse, because shorter commands slow the reads. Listed in the known
+       issues.
+     - ``nlu_perf_softmax_s16_rows`` (``make nlu-perf``), a known failure.
+   * - N17
+     - The change's group sizing text, read literally, would cut planar
+       SOFTMAX_C bands at 16-bit output to two rows, whose short reads cannot
+       keep 16 reads in flight.
+     - medium
+     - Documentation fixed. Planar SOFTMAX_C bands keep their full size.
+     - ``nlu_perf_softmax_c16_planar`` (``make nlu-perf``), 1.186.
+   * - N18
+     - The pass-order text still said that the next MAX pass gives a group's
+       reciprocals time to finish, which no longer holds when a group is
+       short.
+     - low
+     - Documentation fixed. The architecture states the one-stream rule
+       instead.
+     - As N15.
+   * - N19
+     - The order of OUT and SUM commands was open in three places (the
+       phase of the last group, how input bytes are counted, and a SUM
+       command behind an OUT command that waits for an output slot).
+     - low
+     - Fixed in the architecture: the last group's OUT pass follows both of
+       its passes, bytes are rows times row bytes at issue, and the SUM
+       command waits behind the OUT command.
+     - The sequencer unit testbench's order model (``make unit-nlu-seq``).

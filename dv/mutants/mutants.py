@@ -20,6 +20,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -44,6 +45,7 @@ EXCLUDED = set()
 PREFIX = "M"
 LINT = ["-F", "rtl/gw.f", "--top", "gw_top"]
 TOP_RUNNER = "dv/run_tests.py"
+SHARED = {}
 
 # the nonlinear unit's table, chosen with --block nlu
 NLU = {
@@ -60,6 +62,9 @@ NLU = {
     "prefix": "N",
     "lint": ["-F", "rtl/nlu/nlu.f", "--top", "gw_nlu_top"],
     "runner": "dv/nlu/tb/run_nlu.py",
+    # test inputs that do not depend on the RTL: make variable, folder and target,
+    # made once in build/mutants and read by every row
+    "shared": {"NLU_EVAL_VECTORS": ("nlu_eval_vectors", "done")},
 }
 
 # fixed operator list, tried in this order on a drawn line
@@ -220,6 +225,24 @@ def locate(lines, row):
     return min(matches, key=lambda i: (abs(i - recorded), i))
 
 
+def built_at(folder, since):
+    """Time the newest test binary under folder was linked, or None."""
+    times = [path.stat().st_mtime for path in folder.rglob("*")
+             if path.is_file() and os.access(path, os.X_OK) and path.stat().st_mtime >= since]
+    return max(times, default=None)
+
+
+def timed(row, timeout):
+    started = time.time()
+    mutant, status, tail = run_one(row, timeout)
+    finished = time.time()
+    built = built_at(ROOT / "build" / "mutants" / row["id"] / "build", started)
+    spent = f"{finished - started:.0f} s"
+    if built is not None:
+        spent += f" (build {built - started:.0f} s, run {finished - built:.0f} s)"
+    return mutant, status, tail, spent
+
+
 def run_one(row, timeout):
     work = ROOT / "build" / "mutants" / row["id"]
     copy_tree(work)
@@ -251,7 +274,8 @@ def run_one(row, timeout):
     if test.startswith("top:"):
         command = [sys.executable, TOP_RUNNER, "--jobs", "1", test[4:]]
     else:
-        command = ["make", f"ROOT={work}", test]
+        # a test may carry make variables that narrow it, such as the runs of a testbench
+        command = ["make", f"ROOT={work}", *shared_args(), *test.split()]
     # rows run side by side under the runner's own job count, so each make starts afresh
     # rather than joining the job server of a make that called the runner
     env = {key: value for key, value in os.environ.items()
@@ -301,18 +325,30 @@ def prove_equivalent(row, work, mutated):
     return row["id"], "equivalent" if proved else "not proved", result.stdout[-400:]
 
 
+def shared_args():
+    return [f"{name}={ROOT / 'build' / 'mutants' / folder}" for name, (folder, _) in SHARED.items()]
+
+
+def make_shared():
+    for name, (folder, target) in SHARED.items():
+        path = ROOT / "build" / "mutants" / folder
+        subprocess.run(["make", "--no-print-directory", f"{name}={path}", f"{path}/{target}"],
+                       cwd=ROOT, check=True, env=dict(os.environ, TMPDIR="/tmp"))
+
+
 def run(args):
     rows = load()
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units.split(",")]
+    make_shared()
     results = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args.timeout) for row in rows]
+        futures = [pool.submit(timed, row, args.timeout) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            mutant, status, tail = future.result()
+            mutant, status, tail, spent = future.result()
             results[mutant] = status
             note = tail.splitlines()[0] if tail.startswith("found at") else ""
-            print(f"{mutant} {status} {note}".rstrip(), flush=True)
+            print(f"{mutant} {status} in {spent} {note}".rstrip(), flush=True)
             if status not in ("killed", "survived", "equivalent"):
                 print(tail.strip())
     waived = listed("waived.txt")
@@ -328,7 +364,7 @@ def run(args):
 
 
 def select(block):
-    global FOLDER, TABLE, DROPPED, UNIT_TESTS, UNIT_DIRS, EXCLUDED, PREFIX, LINT, TOP_RUNNER
+    global FOLDER, TABLE, DROPPED, UNIT_TESTS, UNIT_DIRS, EXCLUDED, PREFIX, LINT, TOP_RUNNER, SHARED
     if block == "engine":
         return
     FOLDER = NLU["folder"]
@@ -340,6 +376,7 @@ def select(block):
     PREFIX = NLU["prefix"]
     LINT = NLU["lint"]
     TOP_RUNNER = NLU["runner"]
+    SHARED = NLU["shared"]
 
 
 def main():

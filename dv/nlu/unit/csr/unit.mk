@@ -16,9 +16,12 @@ NLU_CSR_SOURCES := \
 UNIT_TESTS += unit-nlu-csr
 
 .PHONY: unit-nlu-csr
+
+# Verilator inlines every call of the test tasks, and the C++ took minutes to build at -Os for
+# a run of seconds, so it is compiled at -O0.
 unit-nlu-csr:
 	mkdir -p $(NLU_CSR_BUILD)
-	verilator --binary --timing --assert -j 2 --timescale 1ns/1ps \
+	verilator --binary --timing --assert -j 2 --timescale 1ns/1ps -CFLAGS -O0 \
 		-Wno-fatal -Wno-lint -Wno-style \
 		--top-module tb_gw_nlu_csr -Mdir $(NLU_CSR_BUILD)/obj -o tb_gw_nlu_csr $(NLU_CSR_SOURCES) \
 		> $(NLU_CSR_BUILD)/build.log 2>&1 || (tail -40 $(NLU_CSR_BUILD)/build.log; exit 1)

@@ -15,6 +15,7 @@ module tb_nlu_eval;
   logic rst_n;
   string dir;
   int errors = 0;
+  int error_limit = 0;
   int parts_done = 0;
 
   always #1 clk = !clk;
@@ -37,6 +38,10 @@ module tb_nlu_eval;
     errors++;
     if (errors <= 20) begin
       $display("ERROR at %0t: %s", $time, msg);
+    end
+    if (errors == error_limit) begin
+      $display("FAIL: %0d errors, run ended at the error limit", errors);
+      $finish;
     end
   endtask
 
@@ -586,6 +591,7 @@ module tb_nlu_eval;
 
   initial begin
     if (!$value$plusargs("vectors=%s", dir)) dir = "build/nlu_eval/vectors_s1";
+    void'($value$plusargs("error_limit=%d", error_limit));
     rst_n = 1'b0;
     exp_in_valid = 1'b0;
     div_in_valid = 1'b0;

@@ -9,7 +9,7 @@ export TMPDIR ?= /tmp
 # their results and the coverage together, so CI takes only the other parts of test from CI_TEST.
 CI_JOBS ?= 4
 CI_TEST := unit model-test reduced-test nlu-model-test nlu-bound
-CI_CHECKS := mutants coverage nlu-coverage formal $(CI_TEST) lint elab
+CI_CHECKS := mutants nlu-mutants coverage nlu-coverage formal $(CI_TEST) lint elab
 
 RTL_F := rtl/gw.f
 CHK_F := rtl/chk/chk.f

@@ -8,6 +8,7 @@ module tb_nlu_eval;
   localparam int FLUSH_REQ = 9;
   localparam int FLUSH_AFTER = 100;
   localparam int TIMEOUT = 50_000_000;
+  localparam int EVAL_IDLE_LIMIT = 20_000;
   localparam int POINTWISE_FILL_CYCLES = 296;
   localparam int SOFTMAX_FILL_CYCLES = 275;
 
@@ -368,6 +369,7 @@ module tb_nlu_eval;
   bit eval_running = 1'b0;
   bit eval_done = 1'b0;
   int cycle = 0;
+  int eval_idle = 0;
 
   task automatic load_eval_vectors();
     int fd;
@@ -470,6 +472,20 @@ module tb_nlu_eval;
   always @(negedge clk) begin
     if (rst_n && eval_running) begin
       cycle++;
+
+      // a stalled fill or sum ends the run here, where it would otherwise run to the time-out
+      if (twrite.valid || eval_bus.done || recip.res_valid || eval_done
+          || (eval_bus.req_valid && eval_bus.req_ready) || (recip.sum_valid && recip.sum_ready)) begin
+        eval_idle = 0;
+      end else begin
+        eval_idle++;
+      end
+      if (eval_idle == EVAL_IDLE_LIMIT) begin
+        error($sformatf("eval: no table write, completion or reciprocal for %0d cycles",
+                        EVAL_IDLE_LIMIT));
+        $display("FAIL: %0d errors, eval part stalled at cycle %0d", errors, cycle);
+        $finish;
+      end
 
       // table writes and completions of this cycle
       if (twrite.valid) begin

@@ -72,8 +72,8 @@ pytest (`dv/requirements.txt`). The flow targets also need OpenROAD-flow-scripts
 
     make ci
 
-which runs `lint`, `test`, `elab`, `coverage`, `nlu-coverage`, `formal` and
-`mutants`, up to `CI_JOBS` (default 4) of them at a time. The top-level cases
+which runs `lint`, `test`, `elab`, `coverage`, `nlu-coverage`, `formal`,
+`mutants` and `nlu-mutants`, up to `CI_JOBS` (default 4) of them at a time. The top-level cases
 of `test` and of the nonlinear unit's `nlu-test` run once, in the coverage
 builds, and `make coverage` and `make nlu-coverage` report each case's result
 as well as the coverage. The other parts of `test` (`CI_TEST` in the Makefile) run

@@ -7,9 +7,10 @@ UNIT_TESTS += unit-nlu-datapath
 
 .PHONY: unit-nlu-datapath
 
+# each seed runs for seconds, so the C++ is compiled at -O0, which halves the build
 unit-nlu-datapath:
 	mkdir -p $(NLU_DP_BUILD)
-	cd $(ROOT) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+	cd $(ROOT) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS -O0 \
 	  --build-jobs 2 --top-module tb_nlu_datapath -Mdir $(NLU_DP_BUILD)/obj -o Vtb_nlu_datapath \
 	  rtl/pkg/gw_pkg.sv rtl/if/gw_fill_if.sv rtl/lib/gw_fifo.sv rtl/lib/gw_ram_rf.sv \
 	  -F rtl/nlu/pkg/pkg.f -F rtl/nlu/if/if.f -F rtl/nlu/table/table.f -F rtl/nlu/reduce/reduce.f \

@@ -7,7 +7,7 @@ UNIT_TESTS += unit-nlu-datapath
 
 .PHONY: unit-nlu-datapath
 
-# each seed runs for seconds, so the C++ is compiled at -O0, which halves the build
+# the seeds run for seconds each, so the C++ is compiled at -O0 to shorten the build
 unit-nlu-datapath:
 	mkdir -p $(NLU_DP_BUILD)
 	cd $(ROOT) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS -O0 \

@@ -19,9 +19,10 @@ UNIT_TESTS += unit-nlu-out
 
 .PHONY: unit-nlu-out
 
+# the seeds run for seconds each, so the C++ is compiled at -O0 to shorten the build
 unit-nlu-out:
 	mkdir -p $(NLU_OUT_BUILD)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O0 \
 	  --top-module tb_nlu_out -Mdir $(NLU_OUT_BUILD)/obj $(NLU_OUT_SOURCES) -o tb_nlu_out \
 	  > $(NLU_OUT_BUILD)/build.log 2>&1 || (cat $(NLU_OUT_BUILD)/build.log; exit 1)
 	set -e; for seed in $(NLU_OUT_SEEDS); do \

@@ -533,7 +533,10 @@ Mutants
 even share per unit with half of them in control logic, and each fault taken
 from a fixed list of operators. ``make mutants`` applies each row to a copy of
 the tree, checks that slang elaborates the block, and runs the row's test,
-with several rows running at a time. A Verilator error in the test's own build
+with several rows running at a time. A row's test may be followed by make
+variables that shorten the run, and such a row is kept only if that shorter
+run kills it. Each row's result is printed with its time, split into the build
+and the run of its test. A Verilator error in the test's own build
 counts as a build error. When other changes have moved a row's line, the row is
 applied where its old text is found nearest to the recorded line number. A row
 whose old text is gone fails the run and is named, to be dropped and redrawn.

@@ -481,8 +481,8 @@ module tb_nlu_eval;
         eval_idle++;
       end
       if (eval_idle == EVAL_IDLE_LIMIT) begin
-        error($sformatf("eval: no table write, completion or reciprocal for %0d cycles",
-                        EVAL_IDLE_LIMIT));
+        error($sformatf(
+              "eval: no table write, completion or reciprocal for %0d cycles", EVAL_IDLE_LIMIT));
         $display("FAIL: %0d errors, eval part stalled at cycle %0d", errors, cycle);
         $finish;
       end

@@ -339,10 +339,59 @@ above are from the table and reduce rows run after these changes, which alter
 only failing runs, and from the other rows run before them on their own
 testbenches.
 
-Every row builds its test afresh, and a Verilator build of a unit testbench
-takes from two minutes (``unit-nlu-out``) to about 15 minutes
-(``unit-nlu-csr``) on a machine shared with synthesis and layout runs. The
-first run of the whole table took 32 minutes with three rows at a time, while
-the ten table and reduce rows still failed to build within two minutes each, so
-a full run takes longer. ``nlu-mutants`` is therefore not one of the CI checks
-of ``make ci``. It is run as ``make nlu-mutants JOBS=3``.
+Every row builds its test afresh in its own copy of the tree, so most of a
+row's time is the Verilator build of its testbench. The register, datapath and
+output testbenches compile their C++ at ``-O0``, because each of their runs
+takes seconds. The register testbench gains the most, since Verilator inlines
+every call of its test tasks into about 12 MB of C++. The sequencer and
+evaluator testbenches keep Verilator's default ``-Os`` because their passing
+runs are long. The sequencer's 17 runs took about six minutes at ``-O0``
+against 30 seconds at ``-Os``. The evaluator's vectors depend only on the model
+and the seed, so the runner makes them once in ``build/mutants`` and every row
+reads them.
+
+A row's test may be followed by make variables that shorten its run. Rows N14
+and N15 end ``unit-nlu-eval`` at the first error
+(``NLU_EVAL_ARGS=+error_limit=1``), and both are killed by that shorter run.
+``unit-nlu-eval`` also ends a run once its fill and sum traffic has stalled for
+20,000 cycles. This kills N12 and N13 at cycle 20,000, where they used to run to
+the time-out at three times the length of a passing run.
+
+The times below are from ``make nlu-mutants JOBS=2`` before and after these
+changes, with the same results (26 killed, 2 proved equivalent, 2 waived). Both
+runs shared the machine with synthesis, layout and other simulations at a load
+average of about 20 on 8 cores, and the load was somewhat lower in the second
+run. The sequencer rows, whose build did not change, took about a third less
+time in it. ``nlu-mutants`` is one of the checks of ``make ci``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Rows
+     - Before
+     - After
+   * - ``unit-nlu-csr`` (N01 to N04), each
+     - 544 to 582 s
+     - 126 to 149 s
+   * - ``unit-nlu-seq`` (N06 to N08, N10), each
+     - 136 to 218 s
+     - 99 to 143 s
+   * - ``unit-nlu-eval`` (N11 to N15), each
+     - 88 to 292 s
+     - 42 to 63 s
+   * - ``unit-nlu-datapath`` (N16 to N25), each
+     - 196 to 264 s
+     - 65 to 87 s
+   * - ``unit-nlu-out`` (N26 to N30), each
+     - 85 to 178 s
+     - 57 to 65 s
+   * - Equivalence proofs (N05, N09)
+     - 59 and 125 s
+     - 42 and 95 s
+   * - Sum of the 30 rows
+     - 7,113 s
+     - 2,443 s
+   * - Whole table, two rows at a time
+     - 59 min 49 s
+     - 20 min 50 s

@@ -224,7 +224,23 @@ module gw_nlu_seq_cursor
     if (!rst_n || flush) begin
       state <= C_IDLE;
       first <= 1'b0;
-      pass  <= PASS_ELEM;
+      pass <= PASS_ELEM;
+
+      // every field is loaded in C_STRIDE before use, but synthesis builds the hold term of
+      // outer_left from its own output, so the position is reset to be known in a netlist
+      // started from X
+      cur_in <= '0;
+      cur_out <= '0;
+      row_in <= '0;
+      row_out <= '0;
+      outer_in <= '0;
+      outer_out <= '0;
+      row_slot <= '0;
+      outer_slot <= '0;
+      inner_left <= '0;
+      inner_left_bytes <= '0;
+      outer_left <= '0;
+      run_left <= '0;
     end else begin
       case (state)
         C_IDLE: begin

@@ -146,13 +146,13 @@ $(GATE)/case/case.hex: dv/tests/cases/reduced/$(GATE_CASE).json dv/gate/gate_cas
 
 # one four-lane layer from APB push to the written output, checked against the model
 gate-test: $(GATE_NETLIST) $(GATE)/case/case.hex
-	ulimit -v $(GATE_MEM_KB) && iverilog -g2012 -o $(GATE)/case_zero.vvp -s tb_gate_case \
+	ulimit -v $(GATE_MEM_KB) && iverilog -g2012 -I dv/gate -o $(GATE)/case_zero.vvp -s tb_gate_case \
 	  dv/gate/tb_gate_case.v $(FAKERAM) $< $(ZERO_START_MODELS) $(GATE_EXTRA)
 	ulimit -v $(GATE_MEM_KB) && vvp -n $(GATE)/case_zero.vvp +case=$(GATE)/case | tee $(GATE)/case_zero.log
 	grep -q '^TEST PASSED' $(GATE)/case_zero.log
 
 gate-test-x: $(GATE_NETLIST) $(GATE)/case/case.hex
-	ulimit -v $(GATE_MEM_KB) && iverilog -g2012 -o $(GATE)/case_x.vvp -s tb_gate_case \
+	ulimit -v $(GATE_MEM_KB) && iverilog -g2012 -I dv/gate -o $(GATE)/case_x.vvp -s tb_gate_case \
 	  dv/gate/tb_gate_case.v $(FAKERAM) $< $(CELL_MODELS) $(GATE_EXTRA)
 	ulimit -v $(GATE_MEM_KB) && vvp -n $(GATE)/case_x.vvp +case=$(GATE)/case | tee $(GATE)/case_x.log
 	grep -q '^TEST PASSED' $(GATE)/case_x.log
@@ -160,7 +160,7 @@ gate-test-x: $(GATE_NETLIST) $(GATE)/case/case.hex
 # every flop and macro starting unknown
 gate-reset: $(GATE_NETLIST)
 	mkdir -p $(GATE)
-	ulimit -v $(GATE_MEM_KB) && iverilog -g2012 -o $(GATE)/reset_x.vvp -s tb_reset_x \
+	ulimit -v $(GATE_MEM_KB) && iverilog -g2012 -I dv/gate -o $(GATE)/reset_x.vvp -s tb_reset_x \
 	  dv/gate/tb_reset_x.v $(FAKERAM) $< $(CELL_MODELS) $(GATE_EXTRA)
 	ulimit -v $(GATE_MEM_KB) && vvp -n $(GATE)/reset_x.vvp | tee $(GATE)/reset_x.log
 	grep -q '^TEST PASSED' $(GATE)/reset_x.log

@@ -53,6 +53,10 @@ def read_stim(path):
             if len(tokens) != DESC_WORDS + 1:
                 raise ValueError(f"line {number}: desc takes {DESC_WORDS} words")
             layers.append([int(word, 16) for word in tokens[1:]])
+        elif kind == "errors":
+            # the testbench expects every error register to read zero at the end
+            if tokens[1:] != ["0", "0", "0"]:
+                raise ValueError(f"line {number}: only 'errors 0 0 0' is supported at gate level")
         elif kind == "record":
             records.append((int(tokens[1], 16), int(tokens[2]), int(tokens[3])))
         else:

@@ -533,6 +533,92 @@ report.
      - One and two ABORTED records in one abort, so one and two descriptors
        running when it came.
 
+Gate level
+----------
+
+The synthesized netlist of ``gw_nlu_top`` is simulated in Icarus with the
+platform's standard-cell models and behavioural models of its four macro
+types. ``dv/gate/gw_gate_fakeram.v`` models ``fakeram7_64x256`` and
+``dv/gate/gw_gate_regfile.v`` models ``fakeregfile_128x64``,
+``fakeregfile_64x64`` and ``fakeregfile_32x46`` with the pin names of their
+Liberty files, because the platform's Verilog models of the register files use
+other pins. In both models a word never written reads as X, and a write with
+an unknown enable or address makes every word that it may reach X. An unknown
+read enable or read address makes the output X, and the output holds between
+reads. ``make gate-models`` checks these rules on the two models alone.
+
+The netlist is named by ``NLU_GATE_NETLIST``, which defaults to
+``build/syn/results/asap7/grasswren_nlu/nlu/1_2_yosys.v`` as written by
+``make synth-nlu``. A missing netlist fails the target, which never starts a
+synthesis. Builds and runs are capped at ``GATE_MEM_KB`` of virtual memory,
+as for the engine's gate-level targets, and write into ``build/nlu_gate``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Target
+     - Start
+     - Run
+   * - ``make nlu-gate-test``
+     - Every flop at zero, macros unknown
+     - The case ``nlu_gate_mix``, checked as below
+   * - ``make nlu-gate-test-x``
+     - Every flop and macro unknown
+     - The same case
+   * - ``make nlu-gate-reset``
+     - Every flop and macro unknown
+     - 16 reset cycles and 32 cycles after, then an ``ID`` read
+
+``make nlu-gate`` runs ``gate-models``, ``nlu-gate-test`` and
+``nlu-gate-reset``. The zero start replaces the flop cell with ``dv/gate/gw_gate_dff_zero.v`` and
+takes the other cells from the platform. The unknown start uses the
+platform's cell models as they are.
+
+The case ``dv/nlu/tests/cases/gate/nlu_gate_mix.json`` holds one small
+descriptor of each function: SIGMOID at 8-bit output on a planar 6×3×2
+tensor at odd bases, with saturated outputs, TANH at 16-bit output on a
+row-interleaved 5×2×3 tensor, SOFTMAX_C at 8-bit output on a planar 3×2×5
+tensor and SOFTMAX_S at 16-bit output on a row-interleaved 4×3×2 tensor.
+``dv/nlu/model/gen.py`` writes its stimulus file, and the engine's
+``dv/gate/gate_case.py`` turns that into ``case.hex`` (window base,
+watchdog, descriptor count, and per descriptor the twelve staging words and
+the expected tag, cause and saturation count), ``mem.hex`` (the input image)
+and ``expect.hex`` (the expected output bytes). The converter refuses
+directives that this testbench cannot check, such as error ranges, aborts and
+``errors`` lines other than all zero. The memory answers every burst after a
+fixed latency and never stalls.
+
+``dv/nlu/gate/tb_nlu_gate_case.v`` takes its AXI memory, APB tasks and output
+comparison from ``dv/gate/gw_gate_bench.vh``, which the engine's
+``tb_gate_case`` includes as well. After reset it reads ``ID``, enables both
+interrupts, pushes the descriptors and polls ``STATUS`` until ``BUSY`` is
+clear. It then checks:
+
+* every push and register access is answered without ``pslverr`` and with
+  known data,
+* ``irq_done`` is high and ``irq_error`` low, ``STATUS`` shows one record per
+  descriptor, and ``ERR_STATUS``, ``ERR_DESC`` and ``ERR_ADDR`` read zero,
+* each record has the expected tag and cause, the exact saturation count and,
+  when OK, a nonzero ``REC_CYCLES``, and after the pops ``STATUS`` and
+  ``REC_INFO`` read zero,
+* clearing ``IRQ_STATUS`` drops ``irq_done``,
+* every expected byte is written exactly once with the model's value, and no
+  other byte is written,
+* every burst is INCR of 16-byte beats at an aligned address with ID 0,
+  ``AxCACHE`` 0b0011 and ``AxLOCK``, ``AxPROT`` and ``AxQOS`` zero, every
+  write strobe and written byte is known, and ``wlast`` marks the last beat,
+* no valid, ready, interrupt or APB response output is unknown after reset.
+
+The test stops at the case's watchdog or after 20 errors.
+
+``dv/nlu/gate/tb_nlu_reset_x.v`` shares ``dv/gate/gw_gate_reset.vh`` with the
+engine's ``tb_reset_x``. With the bus inputs idle and known from the first
+edge, every valid, ready, interrupt and APB response output must be known at
+the end of the 16 reset cycles and at each of the 32 cycles after, and an
+``ID`` read must then answer at once with ``pready`` high, ``pslverr`` low and
+the ID value.
+
 Running
 -------
 

@@ -571,7 +571,8 @@ as for the engine's gate-level targets, and write into ``build/nlu_gate``.
      - 16 reset cycles and 32 cycles after, then an ``ID`` read
 
 ``make nlu-gate`` runs ``gate-models``, ``nlu-gate-test`` and
-``nlu-gate-reset``. The zero start replaces the flop cell with ``dv/gate/gw_gate_dff_zero.v`` and
+``nlu-gate-reset``. ``nlu-gate-test-x`` does not pass yet and is listed in
+``dv/known_failures.txt``. The zero start replaces the flop cell with ``dv/gate/gw_gate_dff_zero.v`` and
 takes the other cells from the platform. The unknown start uses the
 platform's cell models as they are.
 

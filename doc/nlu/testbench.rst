@@ -570,11 +570,12 @@ as for the engine's gate-level targets, and write into ``build/nlu_gate``.
      - Every flop and macro unknown
      - 16 reset cycles and 32 cycles after, then an ``ID`` read
 
-``make nlu-gate`` runs ``gate-models``, ``nlu-gate-test`` and
-``nlu-gate-reset``. ``nlu-gate-test-x`` does not pass yet and is listed in
-``dv/known_failures.txt``. The zero start replaces the flop cell with ``dv/gate/gw_gate_dff_zero.v`` and
-takes the other cells from the platform. The unknown start uses the
-platform's cell models as they are.
+The zero start replaces the model of the flop cell with
+``dv/gate/gw_gate_dff_zero.v`` and takes the other cells from the platform.
+The unknown start uses the platform's cell models as they are. ``make
+nlu-gate`` runs ``gate-models``, ``nlu-gate-test`` and ``nlu-gate-reset``.
+``nlu-gate-test-x`` does not pass yet and is listed in
+``dv/known_failures.txt``.
 
 The case ``dv/nlu/tests/cases/gate/nlu_gate_mix.json`` holds one small
 descriptor of each function: SIGMOID at 8-bit output on a planar 6×3×2

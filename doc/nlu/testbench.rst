@@ -572,8 +572,9 @@ as for the engine's gate-level targets, and write into ``build/nlu_gate``.
 
 The zero start replaces the model of the flop cell with
 ``dv/gate/gw_gate_dff_zero.v`` and takes the other cells from the platform.
-The unknown start uses the platform's cell models as they are. ``make
-nlu-gate`` runs ``gate-models``, ``nlu-gate-test`` and ``nlu-gate-reset``.
+The unknown start uses the platform's cell models as they are.
+``make nlu-gate`` runs ``gate-models``, ``nlu-gate-test`` and
+``nlu-gate-reset``.
 ``nlu-gate-test-x`` does not pass yet and is listed in
 ``dv/known_failures.txt``.
 

@@ -26,7 +26,7 @@ UNIT_TESTS :=
 -include formal/formal.mk
 
 .PHONY: all ci lint elab test unit model-test top-test reduced-test soak accuracy perf coverage formal mutants nlu-mutants \
-	synth synth-timing synth-nlu pnr pnr-unit synth-reduced gate gate-test gate-test-x gate-reset clean
+	synth synth-timing synth-nlu pnr pnr-nlu pnr-unit synth-reduced gate gate-test gate-test-x gate-reset clean
 
 all: ci
 
@@ -107,6 +107,10 @@ synth-nlu:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+# the nonlinear unit's layout units alone
+pnr-nlu:
+	$(MAKE) -C syn pnr-nlu
 
 # one layout unit of syn/units.mk
 pnr-unit:

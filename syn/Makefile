@@ -6,7 +6,8 @@ FLOW := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk \
 	SYN_DIR=$(SYN_DIR) SYN_BUILD=$(BUILD) WORK_HOME=$(BUILD) FLOW_VARIANT=$(VARIANT)
 export TMPDIR ?= /tmp
 
-.PHONY: files files-nlu synth-nlu synth synth-timing pnr pnr-unit pnr-check-unit pnr-files pnr-layout pnr-report
+.PHONY: files files-nlu synth-nlu synth synth-timing pnr pnr-nlu pnr-unit pnr-check-unit pnr-files pnr-layout \
+	pnr-report
 
 files:
 	mkdir -p $(BUILD)
@@ -51,15 +52,28 @@ UNIT_FLOW = $(FLOW) FLOW_VARIANT=$(UNIT)
 # A wrapper of a library module names the module and the folder of its package in
 # units.mk (<unit>_MODULE, <unit>_DIR).
 UNIT_MODULE = $(or $($(UNIT)_MODULE),$(patsubst %_flat,%,$(UNIT)))
-UNIT_SOURCE = $(wildcard $(ROOT)/rtl/*/$(UNIT_MODULE).sv)
-UNIT_DIR = $(or $($(UNIT)_DIR),$(notdir $(patsubst %/,%,$(dir $(UNIT_SOURCE)))))
-UNIT_LISTS = pkg/pkg.f if/if.f lib/lib.f $(UNIT_DIR)/$(UNIT_DIR).f
 UNIT_WRAPPER = $(wildcard $(SYN_DIR)/wrap/$(UNIT).sv)
+
+# A unit of the nonlinear unit is found under rtl/nlu and also reads the block's own
+# package and interfaces.
+NLU_UNIT = $(filter $(UNIT),$(NLU_PNR_UNITS))
+UNIT_ROOT = $(if $(NLU_UNIT),$(ROOT)/rtl/nlu,$(ROOT)/rtl)
+UNIT_SOURCE = $(wildcard $(UNIT_ROOT)/*/$(UNIT_MODULE).sv)
+UNIT_DIR = $(or $($(UNIT)_DIR),$(notdir $(patsubst %/,%,$(dir $(UNIT_SOURCE)))))
+ENGINE_LISTS = pkg/pkg.f if/if.f lib/lib.f
+UNIT_LISTS = $(if $(NLU_UNIT),$(ENGINE_LISTS) $(nlu_$(UNIT_DIR)_LISTS) nlu/pkg/pkg.f nlu/if/if.f \
+	nlu/$(UNIT_DIR)/$(UNIT_DIR).f,$(ENGINE_LISTS) $(UNIT_DIR)/$(UNIT_DIR).f)
 
 pnr:
 	status=0; \
-	$(MAKE) -k $(addprefix pnr-layout-,$(PNR_UNITS)) || status=1; \
-	for unit in $(PNR_UNITS); do $(MAKE) pnr-report UNIT=$$unit || status=1; done; \
+	$(MAKE) -k $(addprefix pnr-layout-,$(PNR_UNITS) $(NLU_PNR_UNITS)) || status=1; \
+	for unit in $(PNR_UNITS) $(NLU_PNR_UNITS); do $(MAKE) pnr-report UNIT=$$unit || status=1; done; \
+	exit $$status
+
+pnr-nlu:
+	status=0; \
+	$(MAKE) -k $(addprefix pnr-layout-,$(NLU_PNR_UNITS)) || status=1; \
+	for unit in $(NLU_PNR_UNITS); do $(MAKE) pnr-report UNIT=$$unit || status=1; done; \
 	exit $$status
 
 # make -j 2 pnr lays out two units at a time
@@ -73,7 +87,7 @@ pnr-unit:
 	exit $$status
 
 pnr-check-unit:
-	@if [ -z "$(filter $(UNIT),$(PNR_UNITS))" ] || [ -z "$(UNIT_SOURCE)" ]; then \
+	@if [ -z "$(filter $(UNIT),$(PNR_UNITS) $(NLU_PNR_UNITS))" ] || [ -z "$(UNIT_SOURCE)" ]; then \
 	  echo "pnr: '$(UNIT)' is not a layout unit of units.mk" >&2; exit 1; \
 	fi
 

@@ -44,7 +44,7 @@ endif
 
 # one layout unit of the reduced configuration, named by the variant
 include $(dir $(lastword $(MAKEFILE_LIST)))units.mk
-GW_UNIT := $(filter $(FLOW_VARIANT),$(PNR_UNITS))
+GW_UNIT := $(filter $(FLOW_VARIANT),$(PNR_UNITS) $(NLU_PNR_UNITS))
 ifneq ($(GW_UNIT),)
 export DESIGN_NAME = $(GW_UNIT)
 export VERILOG_FILES = $(shell cat $(SYN_BUILD)/files_$(GW_UNIT).txt)
@@ -72,4 +72,14 @@ export GDS_ALLOW_EMPTY = fake.*
 # inferring them as memories only means that they become logic. No writable store of the
 # block is left above 8,192 bits.
 export SYNTH_MEMORY_MAX_BITS = 16384
+endif
+
+# A unit of the nonlinear unit is built at the block's own size, with the macros that
+# its stores map to and the top parameters of its instance.
+ifneq ($(filter $(GW_UNIT),$(NLU_PNR_UNITS)),)
+export GW_DEFINES =
+export SYNTH_MEMORY_MAX_BITS = 16384
+export ADDITIONAL_LEFS = $(foreach macro,$($(GW_UNIT)_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$($(GW_UNIT)_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export VERILOG_TOP_PARAMS = $($(GW_UNIT)_PARAMS)
 endif

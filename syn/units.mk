@@ -48,3 +48,25 @@ gw_wgt_flat_DIE = 150
 # The W data queue of gw_dma_wr is the library FIFO at the queue's parameters.
 gw_dma_wr_queue_flat_MODULE = gw_fifo
 gw_dma_wr_queue_flat_DIR = dma
+
+# Layout units of the nonlinear unit, smallest first. The block has no reduced size, so
+# these are built at its own parameters. gw_nlu_ratio is laid out once for its 17
+# instances in gw_nlu_eval and gw_nlu_out.
+NLU_PNR_UNITS = \
+	gw_nlu_seq_track \
+	gw_nlu_exp_tables \
+	gw_nlu_seq_progress \
+	gw_nlu_seq_write \
+	gw_nlu_ratio \
+	gw_nlu_seq_admit \
+	gw_nlu_recip \
+	gw_nlu_exp_step
+
+# The sequencer's list also holds gw_nlu_seq, which imports the DMA package.
+nlu_seq_LISTS = dma/dma.f
+
+gw_nlu_seq_progress_DIE = 55
+gw_nlu_seq_admit_DIE = 60
+
+# gw_nlu_eval instantiates the reciprocal with the width of its recip_tag_t.
+gw_nlu_recip_PARAMS = TAG_W 58

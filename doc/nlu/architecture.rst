@@ -248,6 +248,33 @@ After the write of the last SUM beat of a command with ``group_last``, the
 stream reads the sums of slots 0 to ``group_slots`` − 1 of the set through a
 four-entry queue, on cycles when the sum bank is not read by a SUM beat.
 
+gw_nlu_reduce is split by stage and by bank, so that every part can be laid
+out on its own. The hold and slot stages and the maximum writes in flight stay
+in gw_nlu_reduce, and the fields of a SUM beat through the accumulate stages
+and the stream stay in gw_nlu_reduce_sum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Module
+     - Instances
+     - Contents
+   * - gw_nlu_reduce_bank
+     - 16
+     - One bank of the maximum and reciprocal stores, its written flags and
+       the forwarding of the two maximum writes.
+   * - gw_nlu_reduce_lookup
+     - 1
+     - Table index, reciprocal select, the lookup and out stages.
+   * - gw_nlu_reduce_tree
+     - 1
+     - The tree stages.
+   * - gw_nlu_reduce_sum_bank
+     - 16
+     - One sum bank with its written flags and its low half, high half and
+       write stages.
+
 Reciprocals (``gw_nlu_recip_if``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -621,6 +621,13 @@ module tb_nlu_datapath;
   end
 
 
+  // sum forwarding hits, one per bank
+  logic [NLU_LANES-1:0] sum_hit_ahead;
+
+  for (genvar bank = 0; bank < NLU_LANES; bank++) begin : g_sum_hit
+    assign sum_hit_ahead[bank] = u_reduce.u_sum.g_bank[bank].u_bank.low_hit_ahead;
+  end
+
   // coverage of the hazards and stalls the datapath must handle
   always @(posedge clk) begin
     if (rst_n) begin
@@ -632,7 +639,7 @@ module tb_nlu_datapath;
         end
       end
       if (fill.valid && !fill.ready) coverage["fill_backpressure"]++;
-      if (|u_reduce.u_sum.low_hit_ahead) coverage["sum_hit_next"]++;
+      if (|sum_hit_ahead) coverage["sum_hit_next"]++;
       if (u_reduce.s1_valid && u_reduce.s1_info.pass == PASS_MAX &&
           (|(u_reduce.max_write_en & {NLU_LANES{u_reduce.max_write_addr == u_reduce.s1_addr}}))) begin
         coverage["max_hit_next"]++;

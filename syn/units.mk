@@ -51,22 +51,38 @@ gw_dma_wr_queue_flat_DIR = dma
 
 # Layout units of the nonlinear unit, smallest first. The block has no reduced size, so
 # these are built at its own parameters. gw_nlu_ratio is laid out once for its 17
-# instances in gw_nlu_eval and gw_nlu_out.
+# instances in gw_nlu_eval and gw_nlu_out, and the slot banks of gw_nlu_reduce once for
+# their 16 instances each.
 NLU_PNR_UNITS = \
 	gw_nlu_seq_track \
+	gw_nlu_reduce_bank \
+	gw_nlu_reduce_sum_bank \
 	gw_nlu_exp_tables \
 	gw_nlu_seq_progress \
 	gw_nlu_seq_write \
+	gw_nlu_out_buf_flat \
 	gw_nlu_ratio \
 	gw_nlu_seq_admit \
 	gw_nlu_recip \
-	gw_nlu_exp_step
+	gw_nlu_exp_step \
+	gw_nlu_reduce_tree \
+	gw_nlu_reduce_lookup \
+	gw_nlu_table_flat \
+	gw_nlu_seq_walk \
+	gw_nlu_csr_flat
 
 # The sequencer's list also holds gw_nlu_seq, which imports the DMA package.
 nlu_seq_LISTS = dma/dma.f
 
 gw_nlu_seq_progress_DIE = 55
 gw_nlu_seq_admit_DIE = 60
+gw_nlu_reduce_lookup_DIE = 90
+
+# macros that the unit's stores map to
+gw_nlu_reduce_bank_MACROS = fakeregfile_32x46
+gw_nlu_reduce_sum_bank_MACROS = fakeregfile_64x64
+gw_nlu_out_buf_flat_MACROS = fakeram7_64x256
+gw_nlu_table_flat_MACROS = fakeregfile_128x64
 
 # gw_nlu_eval instantiates the reciprocal with the width of its recip_tag_t.
 gw_nlu_recip_PARAMS = TAG_W 58

@@ -52,12 +52,12 @@ gw_dma_wr_queue_flat_DIR = dma
 # Layout units of the nonlinear unit, smallest first. The block has no reduced size, so
 # these are built at its own parameters. gw_nlu_ratio is laid out once for its 17
 # instances in gw_nlu_eval and gw_nlu_out, and the slot banks of gw_nlu_reduce once for
-# their 16 instances each.
+# their 16 instances each. gw_nlu_exp_tables is left out because it is combinational and
+# has no clock to time against.
 NLU_PNR_UNITS = \
 	gw_nlu_seq_track \
 	gw_nlu_reduce_bank \
 	gw_nlu_reduce_sum_bank \
-	gw_nlu_exp_tables \
 	gw_nlu_seq_progress \
 	gw_nlu_seq_write \
 	gw_nlu_out_buf_flat \

@@ -55,19 +55,19 @@ gw_dma_wr_queue_flat_DIR = dma
 # their 16 instances each. gw_nlu_exp_tables is left out because it is combinational and
 # has no clock to time against.
 NLU_PNR_UNITS = \
+	gw_nlu_reduce_sum_bank \
 	gw_nlu_seq_track \
 	gw_nlu_reduce_bank \
-	gw_nlu_reduce_sum_bank \
 	gw_nlu_seq_progress \
-	gw_nlu_seq_write \
 	gw_nlu_out_buf_flat \
 	gw_nlu_ratio \
+	gw_nlu_table_flat \
 	gw_nlu_seq_admit \
+	gw_nlu_seq_write \
 	gw_nlu_recip \
 	gw_nlu_exp_step \
 	gw_nlu_reduce_tree \
 	gw_nlu_reduce_lookup \
-	gw_nlu_table_flat \
 	gw_nlu_seq_walk \
 	gw_nlu_csr_flat
 

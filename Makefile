@@ -130,8 +130,8 @@ FAKERAM := dv/gate/gw_gate_fakeram.v
 # more iverilog arguments, for example a second root module (-s) that dumps a few scopes
 GATE_EXTRA ?=
 
-# The layer test starts every flop at zero. The same layer started from X with the platform's
-# cell models (gate-test-x) does not pass yet, see the README known issues.
+# gate-test starts every flop at zero, gate-test-x runs the same layer from X with the
+# platform's cell models
 ZERO_START_MODELS := dv/gate/gw_gate_dff_zero.v dv/gate/DFFHQx4_ASAP7_75t_R.v \
 	$(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_MODELS))
 

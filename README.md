@@ -39,6 +39,9 @@ and ports, and gw_top contains nothing of it.
   row as soon as its writes are acknowledged.
 - Eight-entry descriptor queue with push-time checks, in-order completion
   records with cycle counts, done and error interrupts, error log and abort.
+  The register blocks of both blocks are built from the same APB, queue,
+  status and range modules in `rtl/csr/`, and each keeps its own register
+  map, push checks and error-log rules.
 - AXI4: 16 reads and 8 writes outstanding, bursts up to 32 and 64 beats,
   strobed partial writes, no 4 KiB crossing.
 
@@ -54,7 +57,7 @@ and ports, and gw_top contains nothing of it.
 | `dv/tb/` | class-based top-level testbench |
 | `dv/unit/` | unit testbenches (csr, dma, act_buf, datapath, acc_buf, post, seq) |
 | `dv/tests/cases/` | the project's test cases, with the four-lane cases in `reduced/` |
-| `dv/gate/` | gate-level testbenches (one layer, and reset from X), the converter from stimulus file to memory image, and a behavioural model of the RAM macros |
+| `dv/gate/` | gate-level testbenches (one layer, and reset from X) with the bench and reset includes that the nonlinear unit's gate testbenches share, the converter from stimulus file to memory image, behavioural models of the RAM and register-file macros and a check of both models |
 | `dv/mutants/` | mutant table and runner |
 | `formal/` | SymbiYosys proofs (`formal/nlu/` for the nonlinear unit) |
 | `rtl/nlu/` | the nonlinear unit, one folder per unit, `rtl/nlu/nlu.f` the whole block and `rtl/nlu/chk/` its checkers |
@@ -94,7 +97,7 @@ from the home folder.
 | `make mutants` | the mutant table against each row's test, several rows at a time |
 | `make synth` | OpenROAD flow synthesis of the full-size block on ASAP7 (not part of CI) |
 | `make synth-reduced` | OpenROAD flow synthesis of the reduced configuration (not part of CI) |
-| `make pnr` | OpenROAD flow from synthesis to routing of every layout unit of the reduced configuration, then `syn/pnr_report.py` on each unit's reports; `make pnr-unit UNIT=<name>` runs one unit (not part of CI) |
+| `make pnr` | OpenROAD flow from synthesis to routing of every layout unit of the reduced configuration and of the nonlinear unit, then `syn/pnr_report.py` on each unit's reports; `make pnr-unit UNIT=<name>` runs one unit and `make pnr-nlu` the nonlinear unit's units (not part of CI) |
 | `make gate` | `gate-test` (one four-lane layer on the synthesized netlist in Icarus, flops starting at zero) and `gate-reset` (the netlist with the platform's cell models in Icarus, started from X), not part of CI. `make gate-test-x` runs the layer from X. |
 
 ## Reduced configuration and layout
@@ -176,9 +179,13 @@ through it at both corners.
 | gw_act_buf_issue | 2,993 | 45.0 | 774.6 / 1,035.5 | 58.1 / 48.0 | 30.5 | 2.16 | `make pnr-unit` |
 | gw_act_buf_plan | 6,818 | 50.1 | 864.4 / 1,136.5 | 53.6 / 51.6 | 47.1 | 3.67 | `make pnr-unit` |
 | gw_acc_buf_flat (2 RAM macros) | 7,016 | 131.3 | 851.0 / 1,452.1 | 39.8 / 0.7 | 135.9 | 4.59 | `make pnr-unit` |
+| gw_seq_compute | 13,306 | 90 | 391.1 / 1,098.4 | 58.4 / 39.7 | 167.0 | 5.89 | `make pnr-unit` |
+| gw_seq_plan | 14,431 | 70.9 | 750.2 / 1,046.5 | 56.8 / 47.6 | 195.0 | 5.41 | `make pnr-unit` |
 
-Runtimes are from a machine shared with other jobs (load average about 13).
-`make pnr` as a whole has not been run. gw_csr_flat and gw_dma_rd_flat were
+Runtimes are from a machine shared with other jobs (load average about 13,
+and about 20 for gw_seq_compute and gw_seq_plan, which were laid out on the
+RTL of fd62bf5, the current RTL of both units). `make pnr` as a whole has not
+been run. gw_csr_flat and gw_dma_rd_flat were
 stopped in their first pass of detailed routing after about two and a half
 hours, to free memory for other checks, so they have no figure.
 gw_dma_wr_queue_flat (26,160 cells after synthesis in `make pnr-unit`) was
@@ -186,7 +193,7 @@ killed in detailed routing at about 8 GB after about an hour and a half of
 it, and gw_post_params_flat was stopped in its first optimization pass of
 detailed routing (2,814 violations after the initial pass) after an hour and
 a half, both to free memory for other checks, so neither has a figure. The
-other 13 units have not been laid out (see the known issues).
+other 11 units have not been laid out (see the known issues).
 
 ## Nonlinear unit
 
@@ -222,8 +229,9 @@ specification is `doc/nlu/interface.rst` and its design
 - Every unsaturated output lies within 1/2 + ε of the exact value, with ε at
   most 0.0039 LSB for sigmoid and tanh and 0.102 LSB for softmax over 262,144
   elements (specification, section "Error bound").
-- Softmax sums are exact (55 bits) in 2 × 512 vector slots. The next group's
-  maximum and sum passes run while the current group's output pass runs.
+- Softmax sums are exact (55 bits) in 2 × 512 vector slots. The commands of
+  a group's output pass are issued between those of the next group's sum
+  pass, after that group's maximum pass.
 - Eight-entry descriptor queue with push checks, in-order completion records
   with saturation and cycle counts, hazards between descriptors on their byte
   ranges, done and error interrupts, error log and abort, with the engine's
@@ -238,7 +246,8 @@ specification is `doc/nlu/interface.rst` and its design
 | `make nlu-perf` | the throughput cases, each printing cycles per beat of its busier channel or its gap (not part of CI) |
 | `make nlu-bound` | the error-bound stage checks: every table entry and every reciprocal mantissa against 60-digit values, the tables against their generator, and the evaluator's RTL against the model |
 | `make nlu-model-test` | the model's self-tests, which also generate every case |
-| `make nlu-mutants` | the block's own mutant table |
+| `make nlu-mutants` | the block's own mutant table (part of CI) |
+| `make nlu-gate` | `gate-models` (the two macro models on their own), `nlu-gate-test` (one descriptor of each function on the `make synth-nlu` netlist in Icarus, flops starting at zero) and `nlu-gate-reset` (the netlist from X, outputs known in and after reset, then an `ID` read), not part of CI. `make nlu-gate-test-x` runs the case from X, and `NLU_GATE_NETLIST` selects the netlist. |
 | `make synth-nlu` | OpenROAD flow synthesis of gw_nlu_top on ASAP7 and its slow-corner timing before placement (not part of CI) |
 
 `make lint`, `make elab`, `make unit` and `make formal` cover the block as
@@ -252,24 +261,84 @@ AXI handshake stalled with probability 0.1):
 | Measure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Cycles per beat of the busier channel, 56×56×64, SIGMOID and TANH at 8-bit and 16-bit output, both layouts | ≤ 1.25 | 1.129 to 1.173 | `make nlu-perf` (`nlu_perf_sigmoid*`, `nlu_perf_tanh*`) |
-| The same, every other softmax case (SOFTMAX_C at both widths and SOFTMAX_S at 8-bit output in both layouts, SOFTMAX_S at 16-bit output planar) | ≤ 1.25 | 1.129 to 1.238 | `make nlu-perf` (`nlu_perf_softmax_*`) |
-| The same, SOFTMAX_S at 16-bit output, row-interleaved | ≤ 1.25 | 1.388 (missed, see the known issues) | `make nlu-perf` (`nlu_perf_softmax_s16_rows`) |
-| Idle cycles of the busier channel between back-to-back independent descriptors, beyond the first table fill | ≤ 64 | 0 to 1 | `make nlu-perf` (`nlu_perf_back_to_back_*`) |
+| The same, every other softmax case (SOFTMAX_C at both widths and SOFTMAX_S at 8-bit output in both layouts, SOFTMAX_S at 16-bit output planar) | ≤ 1.25 | 1.129 to 1.186 | `make nlu-perf` (`nlu_perf_softmax_*`) |
+| The same, SOFTMAX_S at 16-bit output, row-interleaved | ≤ 1.25 | 1.250, 47,894 cycles for 38,304 read beats, 14 cycles over (missed, see the known issues) | `make nlu-perf` (`nlu_perf_softmax_s16_rows`) |
+| Idle cycles of the busier channel between back-to-back independent descriptors, beyond the first table fill | ≤ 64 | 0 to 3 | `make nlu-perf` (`nlu_perf_back_to_back_*`) |
+| The same, a 1×1×1 descriptor between two 56×56×64 ones | ≤ 64 | 181 planar, 246 row-interleaved (missed, see the known issues) | `make nlu-perf` (`nlu_perf_short_between_*`) |
 | Gap of a descriptor that reads the previous one's output | reported | 645 cycles | `make nlu-perf` (`nlu_perf_dependent`) |
 | Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
 | Outputs of every case within 1/2 + ε of the exact value | all | all | `make nlu-test` (checked when each case is generated) |
-| RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,184 of 3,200), 99.4% branches (847 of 852), 72 of 72 bins, 99 cases passed | `make nlu-coverage` |
+| RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,215 of 3,230), 99.5% branches (870 of 874), 72 of 72 bins, 112 cases passed | `make nlu-coverage` |
 | In-order completion | proof | bounded proof, 24 steps | `make formal` (`formal/nlu`) |
-| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 631.0 ps (27 cells, table beat valid to the row maximum of gw_nlu_reduce) | `make synth-nlu` |
-| Netlist: cells, area, RAM and register-file macros | none | 443,107 cells, 95,283 µm², 120 macros | `make synth-nlu` |
+| Mutants of the block's own table | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (21 minutes in `make ci`) | `make nlu-mutants` |
+| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 601.7 ps (37 cells, from the rows per command of the sequencer's pass cursor to the OUT lead of gw_nlu_seq_walk) | `make synth-nlu` |
+| Netlist: cells, area, RAM and register-file macros | none | 463,342 cells, 109,811 µm², 128 macros | `make synth-nlu` |
+| Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB and served over AXI from a memory image, every flop starting at zero, records and all 174 output bytes compared with the model | pass | passed (1,407 cycles) | `make nlu-gate-test` |
+| The netlist from X with the platform's cell models, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | pass | passed | `make nlu-gate-reset` |
+| The four descriptors started from X | pass | failed, `m_axi_rready` unknown from cycle 387 (see the known issues) | `make nlu-gate-test-x` |
 
-`make synth-nlu` ran on commit 4545117 (62 minutes, 1.4 GB), whose output
-buffer had 8 slots. The RTL since then has 16 output slots (8 more
-fakeram7_64x256 banks), the row-interleaved softmax group sizing and the
-sequencer's checker assertion, and has not been synthesized. The macros are
-8 RAM banks and 112 register files, counted when the timing step was run
-again on that netlist after its macro count was extended to register files.
-As for the engine, slack before placement is not a sign-off figure.
+`make synth-nlu` ran on commit a82a0b1 (42 minutes in Yosys, 1.2 GB, on the
+shared machine), which has the interleaved pass order, the shared register
+modules and the reset of the sequencer cursor's position, but not the split
+of gw_nlu_reduce into banks. The macros are 16 RAM banks of the output buffer
+and 112 register files. As for the engine, slack before placement is not a
+sign-off figure. A run on fd62bf5, before these changes, gave 452,293 cells,
+108,475 µm² and 668.0 ps, and the layer test and the reset check first
+passed on that netlist (3 minutes 41 seconds and 4.3 GB for the layer test,
+2 minutes 18 seconds and 4.6 GB for the reset check). The gate-level rows are from the netlist of
+a82a0b1. Started from X, the same case failed at cycle 96 on the netlist of
+fd62bf5, where synthesis had built the hold term of the walker's unreset
+loop counter from its own output. The cursor's position registers now have a
+reset, and the case then runs to cycle 387. The register files have no usable Verilog model
+in the platform, because its models use pin names that do not match the
+Liberty files, so `dv/gate/gw_gate_regfile.v` models them from the Liberty pin
+names. Both macro models turn every word that a write with an unknown enable
+or address could reach into X.
+### Layout of the nonlinear unit
+
+The nonlinear unit is far past 40,000 cells, so `make pnr` lays it out unit by
+unit as well, from `NLU_PNR_UNITS` in `syn/units.mk`, with the same config and
+SDC. It has no reduced size, because its 16 lanes are the 16 bytes of a beat,
+so its units are built at the block's own parameters. A unit whose stores map
+to macros names them in `syn/units.mk` (`<unit>_MACROS`), and gw_nlu_recip is
+built with the tag width that gw_nlu_eval gives it (`<unit>_PARAMS`).
+gw_nlu_reduce and gw_nlu_reduce_sum (66,952 and 46,323 cells) are split by
+stage and by bank (`doc/nlu/architecture.rst`, section "Datapath pipeline"),
+and their 16 slot banks and 16 sum banks are laid out once each.
+
+| Block unit | Layout units | Left out |
+|---|---|---|
+| gw_nlu_seq | gw_nlu_seq_track, _progress, _write, _admit, _walk | the connecting logic of gw_nlu_seq and its request and command queues |
+| gw_nlu_eval | gw_nlu_ratio, gw_nlu_recip, gw_nlu_exp_step | the own logic of gw_nlu_eval and gw_nlu_exp (2,772 cells), and gw_nlu_exp_tables (3,628 cells), which has no clock |
+| gw_nlu_reduce | gw_nlu_reduce_bank, _sum_bank, _tree, _lookup | the hold and slot stages of gw_nlu_reduce, and the beat fields, reciprocal stream and stream queue of gw_nlu_reduce_sum |
+| gw_nlu_out | gw_nlu_ratio, gw_nlu_out_buf_flat | its own logic, 8,828 cells |
+| gw_nlu_table, gw_nlu_csr | the `_flat` wrapper of each | nothing |
+| gw_dma | none, the engine's gw_dma units stand for it | all of it |
+| gw_nlu_top | none | its own logic, 2,068 cells |
+
+The block's gw_dma differs from the engine's reduced one only in the output
+buffer address, 10 bits rather than 8, which widens the request's source
+field by two bits and the bank counter of gw_dma_wr_src from 2 to 4 bits. Its
+read side, with the word FIFO and the read geometry FIFO, is the same logic at
+both sizes, so the engine's gw_dma_rd_flat, gw_dma_wr_* and
+gw_dma_wr_queue_flat units stand for it (the W queue is 26,111 cells in the
+engine and 26,113 here). The descriptor queue is laid out inside
+gw_nlu_csr_flat. gw_nlu_exp_tables was laid out once, with every net routed,
+no router DRC violation and positive slack against its port budgets, and then
+taken off the list, because `syn/pnr_report.py` fails a unit without a clock.
+
+| Unit | Cells after synthesis | Die edge (µm) | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Runtime (min) | Peak memory (GB) | Target |
+|---|---|---|---|---|---|---|---|
+| gw_nlu_reduce_sum_bank (1 register file) | 1,790 | 36.9 | 758.0 / 1,035.0 | 20.0 / 14.4 | 24.8 | 1.73 | `make pnr-unit` |
+| gw_nlu_seq_track | 2,790 | 32.4 | 731.6 / 1,041.4 | 50.6 / 48.2 | 50.0 | 1.78 | `make pnr-unit` |
+| gw_nlu_reduce_bank (2 register files) | 3,206 | 42.3 | 1,040.5 / 1,154.4 | 25.4 / 51.5 | 42.5 | 2.03 | `make pnr-unit` |
+| gw_nlu_seq_progress | 4,339 | 55 | 703.2 / 1,139.8 | 74.3 / 50.9 | 28.9 | 2.41 | `make pnr-unit` |
+| gw_nlu_ratio | 5,195 | 42.5 | 810.9 / 1,450.9 | 34.8 / 29.0 | 48.8 | 2.28 | `make pnr-unit` |
+These units have every net routed and no router DRC violation, and
+`syn/pnr_report.py` passes them. Each was laid out on its current RTL. gw_nlu_seq_write was stopped once in detailed
+routing (2,338 violations after the first pass) and, started again, was still
+in detailed routing, as was gw_nlu_out_buf_flat in placement, when these
+figures were entered. The other eight units have not been laid out.
 
 ## Measured results
 
@@ -295,7 +364,7 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Mutants | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 527.7 ps | `make synth` |
 | Full-size netlist: cells, area, RAM macros | none | 1,575,905 cells, 295,334 µm², 44 macros | `make synth` |
-| Reduced netlist: cells, area, RAM macros, worst setup slack before placement | none | 863,942 cells, 141,501 µm², 15 macros, 556.3 ps | `make synth-reduced` |
+| Reduced netlist: cells, area, RAM macros, worst setup slack before placement | none | 864,742 cells, 141,607 µm², 15 macros, 504.1 ps | `make synth-reduced` |
 
 The RTL output of every accuracy layer is compared byte for byte with the
 reference model by the testbench, and the model's output is compared with
@@ -336,21 +405,28 @@ gw_seq_write. `syn/timing_summary.py`
 prints these figures and fails when a section of the report is missing or the
 slack is negative.
 
-`make synth-reduced` was run on the RTL before the split of gw_seq_plan into
-its steps and the reset of the compute walker's band row address (58 minutes,
-3.2 GB). Its
-worst path before placement, 556.3 ps, runs through 35 cells from the hazard
-index of gw_seq_hazard to the state of gw_seq_plan.
+`make synth-reduced` was run on commit fd62bf5 (1 hour 49 minutes in Yosys,
+2.5 GB, on the shared machine), which has the split of gw_seq_plan into its
+steps and the reset of the compute walker's band row address but not the
+shared register modules. Its worst path before placement, 504.1 ps, runs
+through 36 cells from the hazard index of gw_seq_hazard to the state of
+gw_seq_plan.
 
-Gate level, on the netlist of `make synth-reduced` of that RTL:
+Gate level, on that netlist:
 
 | Check | Result | Target that measured it |
 |---|---|---|
+| One four-lane 3×3 layer (`reduced_gate_conv3x3`) in Icarus started from X with the platform's cell models, pushed over APB, served over AXI from a memory image, record and all 128 output bytes compared with the model | passed (535 cycles) | `make gate-test-x` |
+| The same layer with every flop starting at zero | passed | `make gate-test` |
 | Reset from X in Icarus with the platform's cell models and a behavioural RAM model, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | passed | `make gate-reset` |
-| One four-lane 3×3 layer (`reduced_gate_conv3x3`) in Icarus with every flop starting at zero, pushed over APB, served over AXI from a memory image, record and all 128 output bytes compared with the model | passed | `make gate-test` |
 
-The layer test took 4 minutes 36 seconds and 8.4 GB (535 cycles), and the
-reset check 3 minutes 34 seconds and 8.8 GB, both on this netlist.
+The three checks passed with the testbenches of fd62bf5 and again with the
+current ones, whose bench and reset code is shared with the nonlinear unit's
+and whose RAM model turns every word that a write with an unknown enable or
+address could reach into X. Synthesis had mapped the zero load
+of the compute walker's `band_row_addr` as x & ~x on the old value of one bit
+(an OA21 cell whose inputs are the bit and, through an OR3, its inverse), so
+the layer failed from X before that register got its reset.
 
 ## Known issues
 
@@ -358,23 +434,21 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built, or a weakness found by review. Failing cases are also listed in
 `dv/known_failures.txt`, so they run in every `make test` without failing it.
 
-- `make pnr` has laid out 9 of the 26 layout units and has not been run as a
-  whole. All nine pass. gw_acc_buf_flat passes with 0.7 ps of BC hold slack
-  after routing. The other units, among them the RAM macro units
-  gw_act_buf_store, gw_wgt_flat and gw_post_obuf_flat, have no layout yet.
-  gw_csr_flat and gw_dma_rd_flat (about 34,000 and 32,000 cells) needed 7.5 to
-  8 GB each in detailed routing and were stopped before it ended.
-  gw_dma_wr_queue_flat and gw_post_params_flat were stopped in detailed
-  routing without a result (see above). On the
-  shared machine a unit of 7,000 cells took 2 h 18 min, so the whole list
-  takes well over ten hours. Six passing units were laid out with the old 20
-  ps minimum input delay, and four before their latest RTL changes (see
-  above). gw_seq_plan, now split into its steps and with read runs of one
-  burst, and gw_seq_compute, with its band row address reset, have not been
-  laid out since. The logic of gw_seq, gw_act_buf, gw_pe_array, gw_dma,
-  gw_dma_wr and
-  gw_post outside their layout units has no layout of its own. No release is
-  declared while `make pnr` does not pass.
+- `make pnr` has laid out 11 of the engine's 26 layout units and 5 of the
+  nonlinear unit's 15, and has not been run as a whole. Every unit laid out
+  passes. gw_acc_buf_flat passes with 0.7 ps of BC hold slack after routing.
+  The other units, among them the RAM macro units gw_act_buf_store,
+  gw_wgt_flat and gw_post_obuf_flat, have no layout yet. gw_csr_flat and
+  gw_dma_rd_flat (about 34,000 and 32,000 cells) needed 7.5 to 8 GB each in
+  detailed routing and were stopped before it ended. gw_dma_wr_queue_flat
+  and gw_post_params_flat were stopped in detailed routing without a result
+  (see above). On the shared machine units of 13,000 to 14,000 cells took
+  close to three hours each, so the whole list takes well over a day of
+  machine time at two units at a time. Six passing units were laid out with
+  the old 20 ps minimum input delay, and four before their latest RTL changes
+  (see above). The logic of gw_seq, gw_act_buf, gw_pe_array, gw_dma,
+  gw_dma_wr and gw_post outside their layout units has no layout of its own.
+  No release is declared while `make pnr` does not pass.
 - Two weaknesses of the layout setup have not been looked into. The BC library
   set of the flow mixes FF libraries of 2025 with SS libraries of 2021, so
   OpenSTA warns that some XNOR, XOR and half-adder arcs of one are missing
@@ -382,32 +456,9 @@ yet built, or a weakness found by review. Failing cases are also listed in
   minimum input delay carries a fixed 140 ps for the clock insertion delay of
   the driving flops, while gw_csr_flat showed hold violations of up to 114 ps
   before repair after CTS, which suggests a deeper clock tree there.
-- The gate-level layer test (`make gate-test`) starts every flop at zero.
-  Started from X with the platform's cell models (`make gate-test-x`), the
-  same layer fails on the netlist of the RTL before the reset of the compute
-  walker's band row address: the AW address of the first write burst (between
-  cycles 300 and 400) is unknown, and the testbench stops after 20 writes to
-  unknown addresses (5 minutes 11 seconds, 8.8 GB). The cause was traced with
-  the unit netlists of gw_seq_compute and gw_dma_wr_pack from the flow's Yosys
-  step, simulated in the same testbench from X with the cell models and with
-  the rest of the block as an RTL-level Yosys netlist, a run that no make
-  target repeats. Synthesis maps the load
-  of zero of `band_row_addr` in the walker's layer state as x & ~x on the old
-  value of bit 27 (an OA21 cell whose inputs are the bit and, through an OR3,
-  its inverse), so the bit never becomes known, and `row_addr_out`, which is
-  loaded from it, carries the X into the slot row address. The column count of
-  the beat issue had the same loss. `band_row_addr` now has a reset, and with
-  it the same mixed simulation passes the layer in 535 cycles. `band_row_addr`
-  and the DMA write packer's `occupied` count are then known from reset on,
-  and `row_addr_out` from its first load.
-  The earlier report of `occupied` going unknown one cycle after reset does not
-  appear with the unit netlist of the packer, and no RTL change was made
-  there. A netlist of the current RTL has not been run at gate level yet
-  (`make synth-reduced`, then `make gate-test-x`, `make gate-test` and
-  `make gate-reset`). The reset check from X (`make gate-reset`) passes on the
-  earlier netlist.
 - `make synth` was last run on commit fba211f, before the resets of control
-  registers, the abort fix and the channel blocks of narrow 1×1 layers. The
+  registers, the abort fix, the channel blocks of narrow 1×1 layers and the
+  register modules shared with the nonlinear unit. The
   reset added to the cursor registers of gw_seq_write puts one more gate on
   the path that was worst before the registered reads-done flags. Synthesis
   slack is measured before placement, with no wires and an estimate for the
@@ -439,24 +490,35 @@ yet built, or a weakness found by review. Failing cases are also listed in
   rows (72.9% and 76.4%). The target has been attempted seven times, so these
   are the best figures that keep every other target.
 - The nonlinear unit's SOFTMAX_S at 16-bit output on a 56×56×64
-  row-interleaved tensor takes 1.388 cycles per read beat
-  (`nlu_perf_softmax_s16_rows`, `make nlu-perf`) against the specification's
-  1.25. The sequencer issues a group's passes one after the other, and an OUT
-  pass writes twice what it reads, so its reads run at half the write
-  channel's rate. Only the output held in the 16 output slots runs under the
-  next group's reads, and the last group's OUT pass has no reads to run
-  under. The figure was 1.520 with 8 slots and the whole tensor as one group.
-  16 slots and channel groups of one full OUT command (16 channels) give
-  1.388, and the sequencer's unit model gave about the same with groups of 8
-  channels (1.356 against 1.364). Issuing a group's OUT commands between the
-  next group's MAX and SUM commands has not been tried. SOFTMAX_C on a planar
-  tensor meets the goal at 1.238 since the slot count went from 8 to 16.
-- The nonlinear unit has no layout and no gate-level check. `make pnr` does
-  not include it, and neither the one-layer gate-level test nor the reset
-  check from X has been written for gw_nlu_top. Its register-file macros
-  (fakeregfile) have no simulation model, because the platform's Verilog
-  models of them use single-port pin names that do not match their Liberty
-  files. The block is therefore not part of any release.
+  row-interleaved tensor takes 1.250 cycles per read beat, 47,894 cycles for
+  38,304 read beats where 1.25 allows 47,880 (`nlu_perf_softmax_s16_rows`,
+  `make nlu-perf`). The target has been attempted twice, so this is the best
+  figure that keeps every other target. The first attempt (16 output slots
+  and channel groups of one full OUT command) took it from 1.520 to 1.388.
+  The second issues a group's OUT commands between the next group's SUM
+  commands, which brought it to 1.250 and SOFTMAX_C at 16-bit output on a
+  planar tensor from 1.238 to 1.186. The last group's OUT pass has no SUM
+  pass beside it and runs at the write channel's rate, so writes go on for
+  1,805 cycles after the last read beat. A short last group (16, 16, 16, 8
+  and 8 channels) gave 1.318, groups of 8 channels 1.709 and groups of 32
+  channels 1.342, because shorter groups shorten the read commands and the
+  read channel then idles longer.
+- The nonlinear unit's layout is incomplete. Five of its 15 layout units are
+  laid out and pass (`make pnr-unit`). gw_nlu_seq_write and
+  gw_nlu_out_buf_flat have no figure yet, and gw_nlu_table_flat,
+  gw_nlu_seq_admit, gw_nlu_recip, gw_nlu_exp_step, gw_nlu_reduce_tree,
+  gw_nlu_reduce_lookup, gw_nlu_seq_walk and gw_nlu_csr_flat have not been
+  laid out. The block is therefore not part of any release.
+- Started from X (`make nlu-gate-test-x`), the nonlinear unit's gate case
+  fails on the netlist of a82a0b1: `m_axi_rready` becomes unknown at cycle
+  387, then `m_axi_arvalid` and both interrupts. The cause has not been
+  traced. On the netlist of fd62bf5 it failed at cycle 96, because synthesis
+  built the hold term of the walker's unreset loop counter `outer_left` from
+  its own output (D = AO21(A1 = Q, A2, B = OA211(..., C = ~Q))), so its load
+  stayed unknown although both terms were 1. The cursor's position registers
+  now have a reset. The same case passes with every flop starting at zero
+  (`make nlu-gate-test`), and the reset check from X passes
+  (`make nlu-gate-reset`).
 - The nonlinear unit's in-order completion is proved to 24 steps only
   (`make formal`, `formal/nlu`). PDR and k-induction with queue-entry
   invariants did not finish within 10 to 25 minutes. The completion of an
@@ -468,28 +530,25 @@ yet built, or a weakness found by review. Failing cases are also listed in
   model on samples only (200,935 exponential arguments and 200,720 ratio
   cases per seed), because their inputs are 82 and 52 bits wide. Every output
   of every top-level case is also compared bit for bit with the model.
-- The nonlinear unit's mutant table (`make nlu-mutants`, 30 rows: 26
-  killed, 2 proved equivalent, 2 waived) is not run in CI, because one run
-  took 32 minutes with three rows at a time, most of it Verilator builds of
-  the register block's testbench. The two waived rows (`dv/nlu/mutants/`)
-  need an invariant that the bounded induction of the equivalence scripts
-  does not reach, and no PDR proof was tried.
-- Review finding N12: a short descriptor between two long ones (56×56×64
-  SIGMOID, 1×1×1, 56×56×64 SIGMOID) leaves the read channel idle for about
-  300 cycles, because the third descriptor's table fill waits until the
-  first has retired every command. The gap goal of 64 cycles holds for
-  back-to-back descriptors that each run longer than a table fill. No case
-  measures it yet.
+- Two rows of the nonlinear unit's mutant table (`make nlu-mutants`, part of
+  CI) are waived (`dv/nlu/mutants/`). They need an invariant that the bounded
+  induction of the equivalence scripts does not reach, and no PDR proof was
+  tried.
+- Review finding N12: a 1×1×1 SIGMOID descriptor between two 56×56×64
+  SIGMOID ones leaves the read channel idle for 181 cycles before the third
+  (246 in the row-interleaved layout) against the specification's 64
+  (`nlu_perf_short_between_planar` and `_rows`, `make nlu-perf`, known
+  failures). The review puts it down to the third descriptor's table fill,
+  which waits until the first has retired every command because the block
+  has two table sets. A third table set is the proposed fix and has not been
+  tried.
 - Review finding N13: at 16-bit output a softmax group is sized by its input
   bytes, so a plane of just over 1 KiB takes two OUT commands per channel and
   more output slots than intended. This costs throughput only.
 - Review finding N14: in an abort that meets an error drain, `ERR_DESC`
   names the first ABORTED descriptor for a few cycles before the failing
-  descriptor's record replaces it. It is final once `STATUS.DRAINING` falls.
-- `nlu_rand_s1113` (a soak seed, not in `make nlu-test`) draws a write SLVERR
-  and a write DECERR range on one byte in a chain-error segment, which the
-  model refuses because the cause would depend on timing. The random draw
-  should keep error ranges apart.
+  descriptor's record replaces it. It is final once `STATUS.DRAINING` falls,
+  which `dir_nlu_abort_error_s1` to `_s6` (`make nlu-test`) check.
 - Layers that write channel slices of one row-interleaved tensor have
   overlapping byte ranges, so the second writes only after the first
   completes. The reader of such a tensor still starts on the row watermarks.

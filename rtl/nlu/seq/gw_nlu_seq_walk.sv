@@ -299,6 +299,10 @@ module gw_nlu_seq_walk
       out_on <= 1'b0;
       prev_valid <= 1'b0;
       cur_more <= 1'b0;
+
+      // loaded in W_MODE before use, but synthesis builds bit 0 from its own output, so it is
+      // reset to be known in a netlist started from X
+      fit_bit <= '0;
     end else begin
       walk_done <= 1'b0;
       case (state)

@@ -289,7 +289,9 @@ passed on that netlist (3 minutes 41 seconds and 4.3 GB for the layer test,
 a82a0b1. Started from X, the same case failed at cycle 96 on the netlist of
 fd62bf5, where synthesis had built the hold term of the walker's unreset
 loop counter from its own output. The cursor's position registers now have a
-reset, and the case then runs to cycle 387. The register files have no usable Verilog model
+reset, and the case then runs to cycle 387, where the walker's unreset
+group-fit counter stops it the same way. That counter has a reset now too, on
+RTL that has not been synthesized since. The register files have no usable Verilog model
 in the platform, because its models use pin names that do not match the
 Liberty files, so `dv/gate/gw_gate_regfile.v` models them from the Liberty pin
 names. Both macro models turn every word that a write with an unknown enable
@@ -358,8 +360,8 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Gap, two 1×1 14×14 layers of eight groups | ≤ 64 cycles | 0 | `make perf` (`perf_param_gap_1x1`) |
 | Gap, reader of a tensor written by two layers | ≤ 64 cycles | 0 | `make perf` (`perf_concat_gap`) |
 | Accuracy, 40 layers against onnxruntime float Conv, within 1 LSB | ≥ 99.5% | 100% (71,960 outputs) | `make accuracy` |
-| RTL line coverage, top-level cases | ≥ 90% | 98.9% (3,316 of 3,353) | `make coverage` |
-| RTL branch coverage, top-level cases | ≥ 90% | 97.3% (1,232 of 1,266) | `make coverage` |
+| RTL line coverage, top-level cases | ≥ 90% | 98.9% (3,308 of 3,345) | `make coverage` |
+| RTL branch coverage, top-level cases | ≥ 90% | 97.3% (1,239 of 1,273) | `make coverage` |
 | Covergroup bins of the test plan | all declared bins | 118 of 118 | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 527.7 ps | `make synth` |
@@ -511,8 +513,13 @@ yet built, or a weakness found by review. Failing cases are also listed in
   laid out. The block is therefore not part of any release.
 - Started from X (`make nlu-gate-test-x`), the nonlinear unit's gate case
   fails on the netlist of a82a0b1: `m_axi_rready` becomes unknown at cycle
-  387, then `m_axi_arvalid` and both interrupts. The cause has not been
-  traced. On the netlist of fd62bf5 it failed at cycle 96, because synthesis
+  387, then `m_axi_arvalid` and both interrupts. A dump of that run traces
+  it to bit 0 of the walker's group-fit counter `fit_bit`, which had no
+  reset and whose load synthesis built from its own output (AO21 with
+  A1 = ~Q and B = Q & 1, unknown although both selects are 1). It stays
+  unknown from power-up and spreads into the walker's state once a second
+  descriptor's group is fitted (cycle 381). `fit_bit` now has a reset, and
+  the netlist has not been synthesized and run again since. On the netlist of fd62bf5 it failed at cycle 96, because synthesis
   built the hold term of the walker's unreset loop counter `outer_left` from
   its own output (D = AO21(A1 = Q, A2, B = OA211(..., C = ~Q))), so its load
   stayed unknown although both terms were 1. The cursor's position registers
@@ -561,12 +568,13 @@ yet built, or a weakness found by review. Failing cases are also listed in
   Narrow inputs that are not dense, or read at stride 2, still take one burst
   per row.
 - `bash .ci/run` takes more than its aim of 30 minutes. The last run, with
-  the nonlinear unit's checks, took 45 minutes 34 seconds on this 8-core
-  machine, for its first 13 minutes beside another CI run. The engine's
-  coverage build and its 286 top-level cases (45 minutes in that run) are the
-  longest check, and the nonlinear unit's coverage cases took 19 minutes
-  beside it. A run with the coverage build and simulations on all eight cores
-  was slower, so that change was not kept.
+  the nonlinear unit's mutants added, took 63 minutes 51 seconds on this
+  8-core machine beside two layout runs and the gate-level simulations. The
+  engine's coverage build and its 286 top-level cases (63 minutes in that
+  run) are the longest check, and the nonlinear unit's coverage cases (28
+  minutes) and both mutant tables (21 and 31 minutes) ran beside it. A run
+  with the coverage build and simulations on all eight cores was slower, so
+  that change was not kept.
 - The formal proofs are bounded (11 to 14 steps for the DMA, 20 and 26 for
   completion order) except the 4 KiB rule and the read and write burst counts.
   They reach one whole request of each kind and two queued layers, but not a

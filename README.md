@@ -296,6 +296,7 @@ in the platform, because its models use pin names that do not match the
 Liberty files, so `dv/gate/gw_gate_regfile.v` models them from the Liberty pin
 names. Both macro models turn every word that a write with an unknown enable
 or address could reach into X.
+
 ### Layout of the nonlinear unit
 
 The nonlinear unit is far past 40,000 cells, so `make pnr` lays it out unit by

@@ -663,6 +663,10 @@ assertions on and a random initial state. Case names carry the prefix
        ``dir_nlu_TEST_sN``. A missing case folder fails.
    * - ``make nlu-perf``
      - The perf cases (``--perf``).
+   * - ``make nlu-soak``
+     - ``NLU_SOAK_SEEDS`` random seeds (200 by default) from
+       ``NLU_SOAK_BASE`` (1000) in place of ``nlu_rand_s1`` to
+       ``nlu_rand_s32``, and no other case. Not part of CI.
    * - ``make nlu-coverage``
      - ``nlu-test`` in the coverage build (``--coverage``).
 

@@ -244,6 +244,7 @@ specification is `doc/nlu/interface.rst` and its design
 | `make nlu-test` | every case of `dv/nlu/tests/cases`, the kept random runs, 32 constrained-random seeds and the testbench's directed tests |
 | `make nlu-coverage` | the same runs in a coverage build, with line and branch coverage of `rtl/nlu/` against 90% and every covergroup bin (part of CI) |
 | `make nlu-perf` | the throughput cases, each printing cycles per beat of its busier channel or its gap (not part of CI) |
+| `make nlu-soak` | `NLU_SOAK_SEEDS` (200) constrained-random seeds of 16 descriptors from `NLU_SOAK_BASE` (1000) in place of the 32 of `nlu-test`, not part of CI |
 | `make nlu-bound` | the error-bound stage checks: every table entry and every reciprocal mantissa against 60-digit values, the tables against their generator, and the evaluator's RTL against the model |
 | `make nlu-model-test` | the model's self-tests, which also generate every case |
 | `make nlu-mutants` | the block's own mutant table (part of CI) |
@@ -268,6 +269,7 @@ AXI handshake stalled with probability 0.1):
 | Gap of a descriptor that reads the previous one's output | reported | 645 cycles | `make nlu-perf` (`nlu_perf_dependent`) |
 | Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
 | Outputs of every case within 1/2 + ε of the exact value | all | all | `make nlu-test` (checked when each case is generated) |
+| Constrained-random runs outside CI, seeds 2001 to 2150 | all pass | 150 passed | `make nlu-soak NLU_SOAK_SEEDS=150 NLU_SOAK_BASE=2001` |
 | RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,215 of 3,230), 99.5% branches (870 of 874), 72 of 72 bins, 112 cases passed | `make nlu-coverage` |
 | In-order completion | proof | bounded proof, 24 steps | `make formal` (`formal/nlu`) |
 | Mutants of the block's own table | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (21 minutes in `make ci`) | `make nlu-mutants` |

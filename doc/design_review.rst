@@ -389,7 +389,10 @@ stage checks of ``make nlu-bound``.
        a channel), which slows but does not stop the block.
      - low
      - Not fixed. Listed in the known issues.
-     - No case yet.
+     - ``softmax16_plane_1025`` (``make nlu-test``) checks every output of
+       SOFTMAX_S and SOFTMAX_C at 16-bit output on planes and rows of 1,025
+       input bytes and prints the cycles per read beat beside the same
+       functions on exactly 1 KiB.
    * - N14
      - In an abort that meets an error drain the ABORTED records ahead of the
        failing one reach the register block first, so ``ERR_DESC`` shows the

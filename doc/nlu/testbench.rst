@@ -169,6 +169,8 @@ their engine meaning unless the table says otherwise.
        on channel CH, ``R`` or ``W``. The monitor counts the R beats of bursts in the 16-byte words
        of the descriptor's input range and the W beats of bursts in the
        words of its output range.
+   * - ``beat_cycles I CH``
+     - The same figure as ``beat_cycles_max``, printed without a limit.
    * - ``gap_max I J N CH``
      - On the busier data channel of descriptor J, the cycles without a
        beat between the last beat of descriptor I and the first beat of
@@ -179,8 +181,9 @@ their engine meaning unless the table says otherwise.
        AR of descriptor J must be at least N (decimal). J reads I's output.
 
 The directives ``hold_records``, ``errors``, ``errors_abort``,
-``beat_cycles_max`` and ``gap_min`` and the ``keep`` form of ``push_expect``
-are new against the engine's reader, ``gap_max`` takes a fourth token, and
+``beat_cycles_max``, ``beat_cycles`` and ``gap_min`` and the ``keep`` form of
+``push_expect`` are new against the engine's reader, ``gap_max`` takes a
+fourth token, and
 ``util_min`` is not used. The count of a ``record`` line is exact where the
 engine's is an upper bound, and the generator writes ``-`` for every failed
 descriptor.

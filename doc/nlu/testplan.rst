@@ -171,6 +171,18 @@ Review findings
        56×56×64 SIGMOID, 1×1×1 SIGMOID and 56×56×64 SIGMOID to the
        specification's 64 cycles. Both miss the goal and are listed in
        ``dv/known_failures.txt``.
+   * - N13
+     - Softmax groups at 16-bit output sized by input bytes
+     - ``softmax16_plane_1025`` runs SOFTMAX_S on planar and
+       row-interleaved 41×25×64 tensors, whose channels hold 1,025 input
+       bytes, and SOFTMAX_C on the same planar shape and on row-interleaved
+       41×64×25 tensors, whose rows hold 1,025 input bytes. Each is paired with the same function on exactly 1 KiB
+       (32×32×64 and 32×64×32), all at 16-bit output, one descriptor at a
+       time under the performance test conditions. Every output is checked
+       against the model. The cycles per read beat are printed with
+       ``beat_cycles`` but not checked, because the specification's 1.25
+       applies to 56×56×64 tensors. The ports do not show how many OUT
+       commands a channel took.
    * - N14
      - ``ERR_DESC`` after an abort that meets an error drain
      - ``dir_nlu_abort_error_s1`` to ``_s6`` write the abort while

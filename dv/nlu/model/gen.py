@@ -205,6 +205,8 @@ class Generator:
                 perf = []
                 if "beat_cycles_max" in spec:
                     perf.append(("beat_cycles_max", spec["beat_cycles_max"]))
+                if "beat_cycles" in spec:
+                    perf.append(("beat_cycles", spec["beat_cycles"]))
                 items.append(Push(desc, spec.get("refused", 0), spec.get("keep", False), perf))
             pushes.append(items)
 

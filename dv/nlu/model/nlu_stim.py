@@ -114,6 +114,8 @@ class Expectation:
         for kind, value in item.perf:
             if kind == "beat_cycles_max":
                 self.sequence.append(f"beat_cycles_max {index} {value} {busier_channel(desc)}")
+            elif kind == "beat_cycles" and value:
+                self.sequence.append(f"beat_cycles {index} {busier_channel(desc)}")
 
     def action(self, line):
         """A sequence line other than desc and wait_idle."""

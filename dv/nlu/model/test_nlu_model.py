@@ -442,6 +442,7 @@ GRAMMAR = [
     r"record [0-9a-f]{1,4} \d (\d+|-)",
     r"record_abort [0-9a-f]{1,4} \d+",
     r"beat_cycles_max \d+ [0-9.]+ [RW]",
+    r"beat_cycles \d+ [RW]",
     r"gap_max \d+ \d+ \d+ [RW]",
     r"gap_min \d+ \d+ \d+",
 ]

@@ -159,7 +159,7 @@ class gw_nlu_tb_env extends gw_tb_env;
         gw_tb_log::error($sformatf("no record for descriptor %0d", check.first));
       else
         perf.check_beat_cycles(check.first, check.fraction, check.on_write,
-                               longint'(record_of_desc[check.first].active));
+                               longint'(record_of_desc[check.first].active), check.unlimited);
     end
     foreach (expect_lines.gap_max_checks[i])
       perf.check_gap_max(expect_lines.gap_max_checks[i].first,

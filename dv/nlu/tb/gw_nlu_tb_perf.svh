@@ -191,7 +191,8 @@ class gw_nlu_tb_perf;
   endfunction
 
   // checks of a stimulus file, by descriptor number in file order
-  function void check_beat_cycles(int index, real fraction, bit on_write, longint rec_cycles);
+  function void check_beat_cycles(int index, real fraction, bit on_write, longint rec_cycles,
+                                  bit unlimited = 0);
     longint beats = on_write ? w_beats[index] : r_beats[index];
     longint cycles = last_b[index] - first_ar[index] + 1;
     if (beats == 0 || first_ar[index] < 0 || last_b[index] < 0) begin
@@ -200,7 +201,7 @@ class gw_nlu_tb_perf;
     end
     $display("PERF cycles_per_beat_%0d %.3f", index, real'(cycles) / real'(beats));
     $display("PERF rec_cycles_per_beat_%0d %.3f", index, real'(rec_cycles) / real'(beats));
-    if (real'(cycles) > fraction * real'(beats))
+    if (!unlimited && real'(cycles) > fraction * real'(beats))
       gw_tb_log::error($sformatf("descriptor %0d: %0d cycles from its first AR to its last B %s",
                                  index, cycles, $sformatf("over %0d %s beats, above %.3f", beats,
                                  on_write ? "W" : "R", fraction)));

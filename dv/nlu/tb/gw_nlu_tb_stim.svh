@@ -11,13 +11,14 @@ typedef struct {
   bit any_burst;
 } gw_nlu_tb_errors_t;
 
-// a perf check: beat_cycles_max I F CH, gap_max I J N CH or gap_min I J N
+// a perf check: beat_cycles_max I F CH, beat_cycles I CH, gap_max I J N CH or gap_min I J N
 typedef struct {
   int first;
   int second;
   real fraction;
   longint limit;
   bit on_write;
+  bit unlimited;
 } gw_nlu_tb_perf_check_t;
 
 class gw_nlu_tb_expect;
@@ -79,6 +80,15 @@ class gw_nlu_tb_stim_reader extends gw_tb_stim_reader;
           check.first = int'(dec(tokens[1]));
           check.fraction = tokens[2].atoreal();
           check.on_write = channel(tokens[3]);
+          expect_lines.beat_checks.push_back(check);
+        end
+      end
+      "beat_cycles": begin
+        if (tokens.size() != 3) fail("beat_cycles takes I CH");
+        else begin
+          check.first = int'(dec(tokens[1]));
+          check.on_write = channel(tokens[2]);
+          check.unlimited = 1;
           expect_lines.beat_checks.push_back(check);
         end
       end

@@ -267,6 +267,7 @@ AXI handshake stalled with probability 0.1):
 | Idle cycles of the busier channel between back-to-back independent descriptors, beyond the first table fill | ≤ 64 | 0 to 3 | `make nlu-perf` (`nlu_perf_back_to_back_*`) |
 | The same, a 1×1×1 descriptor between two 56×56×64 ones | ≤ 64 | 181 planar, 246 row-interleaved (missed, see the known issues) | `make nlu-perf` (`nlu_perf_short_between_*`) |
 | Gap of a descriptor that reads the previous one's output | reported | 645 cycles | `make nlu-perf` (`nlu_perf_dependent`) |
+| Cycles per read beat, softmax at 16-bit output, 1,025 input bytes a plane (41×25×64) or a row-interleaved row (41×64×25) against exactly 1 KiB (32×32×64, 32×64×32) | reported | SOFTMAX_S planar 1.299 against 1.211, row-interleaved 1.557 against 1.338, SOFTMAX_C planar 1.440 against 1.370, row-interleaved 1.403 against 1.229 | `make nlu-test` (`softmax16_plane_1025`) |
 | Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
 | Outputs of every case within 1/2 + ε of the exact value | all | all | `make nlu-test` (checked when each case is generated) |
 | Constrained-random runs outside CI, seeds 2001 to 2150 | all pass | 150 passed | `make nlu-soak NLU_SOAK_SEEDS=150 NLU_SOAK_BASE=2001` |
@@ -554,7 +555,10 @@ yet built, or a weakness found by review. Failing cases are also listed in
   tried.
 - Review finding N13: at 16-bit output a softmax group is sized by its input
   bytes, so a plane of just over 1 KiB takes two OUT commands per channel and
-  more output slots than intended. This costs throughput only.
+  more output slots than intended. This costs throughput only. In
+  `softmax16_plane_1025` (`make nlu-test`) every output is correct, and
+  a read beat takes 5% to 16% more cycles on planes and rows of 1,025 input
+  bytes than on exactly 1 KiB (see the measured results).
 - Review finding N14: in an abort that meets an error drain, `ERR_DESC`
   names the first ABORTED descriptor for a few cycles before the failing
   descriptor's record replaces it. It is final once `STATUS.DRAINING` falls,

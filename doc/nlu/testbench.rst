@@ -551,7 +551,11 @@ report.
      - SLVERR and DECERR responses on reads and on writes.
    * - ``abort_cg``
      - One and two ABORTED records in one abort, so one and two descriptors
-       running when it came.
+       running when it came, and an abort written during an error drain. The
+       testbench takes a drain from the ports: an SLVERR or DECERR response
+       with no abort written before it, then a ``STATUS`` read with
+       ``DRAINING`` set, until a ``STATUS`` read shows ``BUSY`` and
+       ``DRAINING`` clear or the block is reset.
 
 Gate level
 ----------

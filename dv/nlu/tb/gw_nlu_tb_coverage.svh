@@ -12,6 +12,7 @@ class gw_nlu_tb_coverage extends gw_tb_sampler;
   bit saturated;
   bit [1:0] error_kind;
   int aborted;
+  bit error_drain;
 
   // outputs of the descriptors accepted so far, for the chain bin
   longint outputs_low[$];
@@ -73,9 +74,11 @@ class gw_nlu_tb_coverage extends gw_tb_sampler;
     }
   endgroup
 
-  // ABORTED records of one abort, so the descriptors that were running when it came
+  // ABORTED records of one abort, so the descriptors that were running when it came, and abort
+  // writes during an error drain. Each sample leaves the other point outside its bins.
   covergroup abort_cg;
     running_cp: coverpoint aborted {bins one = {1}; bins two = {2};}
+    error_drain_cp: coverpoint error_drain {bins during_error_drain = {1};}
   endgroup
 
   function new();
@@ -128,6 +131,13 @@ class gw_nlu_tb_coverage extends gw_tb_sampler;
 
   function void sample_aborted(int count);
     aborted = count;
+    error_drain = 0;
+    abort_cg.sample();
+  endfunction
+
+  function void sample_abort_write(bit in_error_drain);
+    aborted = 0;
+    error_drain = in_error_drain;
     abort_cg.sample();
   endfunction
 endclass

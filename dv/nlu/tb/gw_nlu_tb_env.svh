@@ -22,6 +22,11 @@ class gw_nlu_tb_env extends gw_tb_env;
   bit [31:0] err_before;
   bit [31:0] irq_before;
 
+  // error drain as the ports show it, for the abort cover bin
+  bit error_seen;
+  bit abort_seen;
+  bit error_draining;
+
   static function gw_tb_sampler new_coverage();
     gw_nlu_tb_coverage sampler = new();
     return sampler;
@@ -175,11 +180,39 @@ class gw_nlu_tb_env extends gw_tb_env;
   function void step();
     super.step();
     perf.step(cycle);
-    if (!axi_vif.rst_n) return;
-    if (axi_vif.rvalid && axi_vif.rready && axi_vif.rresp[1])
+    if (!axi_vif.rst_n) begin
+      forget_drain();
+      return;
+    end
+    if (axi_vif.rvalid && axi_vif.rready && axi_vif.rresp[1]) begin
       nlu_coverage.sample_error(0, axi_vif.rresp);
-    if (axi_vif.bvalid && axi_vif.bready && axi_vif.bresp[1])
+      if (!abort_seen) error_seen = 1;
+    end
+    if (axi_vif.bvalid && axi_vif.bready && axi_vif.bresp[1]) begin
       nlu_coverage.sample_error(1, axi_vif.bresp);
+      if (!abort_seen) error_seen = 1;
+    end
+    watch_apb();
+  endfunction
+
+  // An error response with no abort before it, then a STATUS read with DRAINING, marks an error
+  // drain. A STATUS read with BUSY and DRAINING clear ends it, and any abort write is sampled.
+  function void watch_apb();
+    if (!(apb_vif.psel && apb_vif.penable && apb_vif.pready)) return;
+    if (!apb_vif.pwrite && apb_vif.paddr[11:2] == RegStatus[11:2]) begin
+      if (apb_vif.prdata[1:0] == 0) forget_drain();
+      else if (error_seen && apb_vif.prdata[1]) error_draining = 1;
+    end
+    if (apb_vif.pwrite && apb_vif.paddr[11:2] == RegCtrl[11:2] && apb_vif.pwdata[0]) begin
+      nlu_coverage.sample_abort_write(error_draining);
+      abort_seen = 1;
+    end
+  endfunction
+
+  function void forget_drain();
+    error_seen = 0;
+    abort_seen = 0;
+    error_draining = 0;
   endfunction
 
   virtual task read_record(output gw_tb_rec_regs_t record, output bit valid);

@@ -169,6 +169,8 @@ their engine meaning unless the table says otherwise.
        on channel CH, ``R`` or ``W``. The monitor counts the R beats of bursts in the 16-byte words
        of the descriptor's input range and the W beats of bursts in the
        words of its output range.
+   * - ``beat_cycles I CH``
+     - The same figure as ``beat_cycles_max``, printed without a limit.
    * - ``gap_max I J N CH``
      - On the busier data channel of descriptor J, the cycles without a
        beat between the last beat of descriptor I and the first beat of
@@ -179,8 +181,9 @@ their engine meaning unless the table says otherwise.
        AR of descriptor J must be at least N (decimal). J reads I's output.
 
 The directives ``hold_records``, ``errors``, ``errors_abort``,
-``beat_cycles_max`` and ``gap_min`` and the ``keep`` form of ``push_expect``
-are new against the engine's reader, ``gap_max`` takes a fourth token, and
+``beat_cycles_max``, ``beat_cycles`` and ``gap_min`` and the ``keep`` form of
+``push_expect`` are new against the engine's reader, ``gap_max`` takes a
+fourth token, and
 ``util_min`` is not used. The count of a ``record`` line is exact where the
 engine's is an upper bound, and the generator writes ``-`` for every failed
 descriptor.
@@ -548,7 +551,11 @@ report.
      - SLVERR and DECERR responses on reads and on writes.
    * - ``abort_cg``
      - One and two ABORTED records in one abort, so one and two descriptors
-       running when it came.
+       running when it came, and an abort written during an error drain. The
+       testbench takes a drain from the ports: an SLVERR or DECERR response
+       with no abort written before it, then a ``STATUS`` read with
+       ``DRAINING`` set, until a ``STATUS`` read shows ``BUSY`` and
+       ``DRAINING`` clear or the block is reset.
 
 Gate level
 ----------
@@ -663,6 +670,10 @@ assertions on and a random initial state. Case names carry the prefix
        ``dir_nlu_TEST_sN``. A missing case folder fails.
    * - ``make nlu-perf``
      - The perf cases (``--perf``).
+   * - ``make nlu-soak``
+     - ``NLU_SOAK_SEEDS`` random seeds (200 by default) from
+       ``NLU_SOAK_BASE`` (1000) in place of ``nlu_rand_s1`` to
+       ``nlu_rand_s32``, and no other case. Not part of CI.
    * - ``make nlu-coverage``
      - ``nlu-test`` in the coverage build (``--coverage``).
 

@@ -50,6 +50,13 @@ module tb_nlu_datapath;
     nlu_cmd_t cmd;
   endclass
 
+  // the commands of one softmax group, before they are copied into its passes
+  class Group;
+    Command specs[$];
+    bit set;
+    int slots;
+  endclass
+
   class ExpectedSum;
     int desc;
     bit set;
@@ -212,12 +219,11 @@ module tb_nlu_datapath;
   endfunction
 
   // one group: a list of specs that the MAX, SUM and OUT passes each read once
-  function automatic void make_group(Descriptor d, bit per_lane, int specs_max, int rows_max,
-                                     int wide_max, int narrow_pct, int step_zero_pct,
-                                     ref Command group[$], output int group_slots);
-    int used = 0;
-    int count = $urandom_range(1, specs_max);
-    group = {};
+  function automatic Group make_group(Descriptor d, bit per_lane, int specs_max, int rows_max,
+                                      int wide_max, int narrow_pct, int step_zero_pct);
+    Group group = new();
+    int   used = 0;
+    int   count = $urandom_range(1, specs_max);
     for (int n = 0; n < count; n++) begin
       int rows = $urandom_range(1, rows_max);
       int row_bytes = pick_row_bytes(narrow_pct, wide_max);
@@ -244,21 +250,22 @@ module tb_nlu_datapath;
       c.cmd.slot_step = (SLOT_W + 1)'(step);
       fill_data(c, chance(30) ? $urandom_range(1, 8) : 256);
       if (base + last > used) used = base + last;
-      group.push_back(c);
+      group.specs.push_back(c);
     end
-    group_slots = chance(30) ? $urandom_range(used, VSLOTS) : used;
+    group.slots = chance(30) ? $urandom_range(used, VSLOTS) : used;
+    return group;
   endfunction
 
-  function automatic Command pass_copy(Command spec, nlu_pass_e pass, bit first, bit last, bit set,
-                                       int group_slots);
+  function automatic Command pass_copy(Group group, int index, nlu_pass_e pass);
+    Command spec = group.specs[index];
     Command c = new();
     c.desc = spec.desc;
     c.cmd = spec.cmd;
     c.cmd.pass = pass;
-    c.cmd.sset = set;
-    c.cmd.group_first = first;
-    c.cmd.group_last = last;
-    c.cmd.group_slots = (SLOT_W + 1)'(group_slots);
+    c.cmd.sset = group.set;
+    c.cmd.group_first = (index == 0);
+    c.cmd.group_last = (index == group.specs.size() - 1);
+    c.cmd.group_slots = (SLOT_W + 1)'(group.slots);
     c.cmd.oslot = OSLOT_W'($urandom);
     c.cmd.out16 = 1'($urandom);
     c.cmd.q = Q_W'($urandom);
@@ -268,35 +275,60 @@ module tb_nlu_datapath;
     return c;
   endfunction
 
-  function automatic void push_pass(Descriptor d, Command group[$], nlu_pass_e pass, bit set,
-                                    int group_slots);
-    foreach (group[i]) begin
-      d.cmds.push_back(pass_copy(group[i], pass, i == 0, i == group.size() - 1, set, group_slots));
+  function automatic void push_pass(Descriptor d, Group group, nlu_pass_e pass);
+    foreach (group.specs[i]) d.cmds.push_back(pass_copy(group, i, pass));
+  endfunction
+
+  function automatic int input_bytes(Command c);
+    return int'(c.cmd.rows) * int'(c.cmd.row_bytes);
+  endfunction
+
+  // OUT(g - 1) beside SUM(g): the pass with fewer input bytes so far goes next, OUT on a tie
+  function automatic void push_side_by_side(Descriptor d, Group out_group, Group sum_group);
+    int out_next = 0;
+    int sum_next = 0;
+    int out_bytes = 0;
+    int sum_bytes = 0;
+    while (out_next < out_group.specs.size() || sum_next < sum_group.specs.size()) begin
+      bit take_out = (sum_next == sum_group.specs.size())
+          || (out_next < out_group.specs.size() && out_bytes <= sum_bytes);
+      if (take_out) begin
+        d.cmds.push_back(pass_copy(out_group, out_next, PASS_OUT));
+        out_bytes += input_bytes(out_group.specs[out_next]);
+        out_next++;
+      end else begin
+        d.cmds.push_back(pass_copy(sum_group, sum_next, PASS_SUM));
+        sum_bytes += input_bytes(sum_group.specs[sum_next]);
+        sum_next++;
+        if (out_next > 0 && out_next < out_group.specs.size()) coverage["sum_between_out"]++;
+      end
     end
+  endfunction
+
+  // MAX(0) and SUM(0), then MAX(g) ahead of OUT(g - 1) beside SUM(g), and OUT(G - 1) alone
+  function automatic void push_softmax(Descriptor d, Group groups[$]);
+    foreach (groups[g]) begin
+      push_pass(d, groups[g], PASS_MAX);
+      if (g == 0) push_pass(d, groups[g], PASS_SUM);
+      else push_side_by_side(d, groups[g-1], groups[g]);
+    end
+    push_pass(d, groups[$], PASS_OUT);
   endfunction
 
   function automatic void make_softmax(bit per_lane, int groups_max, int specs_max, int rows_max,
                                        int wide_max, int narrow_pct, int step_zero_pct);
     Descriptor d = new_descriptor(1'b1);
-    int groups = $urandom_range(1, groups_max);
-    Command prev[$];
-    int prev_slots;
-    bit prev_set;
-    for (int g = 0; g < groups; g++) begin
-      Command group[$];
-      int group_slots;
-      bit set = next_sset;
+    int count = $urandom_range(1, groups_max);
+    Group groups[$];
+    for (int g = 0; g < count; g++) begin
+      Group group = make_group(
+          d, per_lane, specs_max, rows_max, wide_max, narrow_pct, step_zero_pct
+      );
+      group.set = next_sset;
       next_sset = !next_sset;
-      make_group(d, per_lane, specs_max, rows_max, wide_max, narrow_pct, step_zero_pct, group,
-                 group_slots);
-      push_pass(d, group, PASS_MAX, set, group_slots);
-      if (g > 0) push_pass(d, prev, PASS_OUT, prev_set, prev_slots);
-      push_pass(d, group, PASS_SUM, set, group_slots);
-      prev = group;
-      prev_slots = group_slots;
-      prev_set = set;
+      groups.push_back(group);
     end
-    push_pass(d, prev, PASS_OUT, prev_set, prev_slots);
+    push_softmax(d, groups);
     coverage[per_lane?"softmax_per_lane" : "softmax_per_row"]++;
   endfunction
 
@@ -765,6 +797,7 @@ module tb_nlu_datapath;
         "squash",
         "flush",
         "sums",
+        "sum_between_out",
         "model_table"
     };
     int seed;
@@ -830,25 +863,23 @@ module tb_nlu_datapath;
     // a whole slot set per group
     begin
       Descriptor d;
-      Command first_group[$];
-      Command second_group[$];
+      Group groups[$];
       d = new_descriptor(1'b1);
       for (int g = 0; g < 2; g++) begin
+        Group   group;
         Command c;
+        group = new();
         c = new_command(d, PASS_MAX, VSLOTS, 1);
         fill_data(c, 256);
         c.cmd.per_lane  = 1'b0;
         c.cmd.slot_base = '0;
         c.cmd.slot_step = (SLOT_W + 1)'(1);
-        if (g == 0) first_group.push_back(c);
-        else second_group.push_back(c);
+        group.specs.push_back(c);
+        group.set   = 1'(g);
+        group.slots = VSLOTS;
+        groups.push_back(group);
       end
-      push_pass(d, first_group, PASS_MAX, 1'b0, VSLOTS);
-      push_pass(d, first_group, PASS_SUM, 1'b0, VSLOTS);
-      push_pass(d, second_group, PASS_MAX, 1'b1, VSLOTS);
-      push_pass(d, first_group, PASS_OUT, 1'b0, VSLOTS);
-      push_pass(d, second_group, PASS_SUM, 1'b1, VSLOTS);
-      push_pass(d, second_group, PASS_OUT, 1'b1, VSLOTS);
+      push_softmax(d, groups);
       next_sset = 1'b0;
       run_phase("full_set", -1);
     end

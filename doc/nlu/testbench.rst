@@ -609,10 +609,12 @@ directives that this testbench cannot check, such as error ranges, aborts and
 ``errors`` lines other than all zero. The memory answers every burst after a
 fixed latency and never stalls.
 
-``dv/nlu/gate/tb_nlu_gate_case.v`` takes its AXI memory, APB tasks and output
-comparison from ``dv/gate/gw_gate_bench.vh``, which the engine's
-``tb_gate_case`` includes as well. After reset it reads ``ID``, enables both
-interrupts, pushes the descriptors and polls ``STATUS`` until ``BUSY`` is
+``dv/nlu/gate/tb_nlu_gate_case.v`` takes its AXI memory, APB tasks, reset,
+push and poll steps, record check and output comparison from
+``dv/gate/gw_gate_bench.vh``, which the engine's ``tb_gate_case`` includes as
+well. The gate-level testbenches of both blocks connect the netlist through
+``dv/gate/gw_gate_ports.vh``. After reset the testbench reads ``ID``, enables
+both interrupts, pushes the descriptors and polls ``STATUS`` until ``BUSY`` is
 clear. It then checks:
 
 * every push and register access is answered without ``pslverr`` and with

@@ -1,7 +1,8 @@
   localparam integer RESET_CYCLES = 16;
   localparam integer WINDOW_BYTES = 65536;
   localparam integer MAX_LAYERS = 8;
-  localparam integer LAYER_WORDS = 15;
+  localparam integer DESC_WORDS = 12;
+  localparam integer LAYER_WORDS = DESC_WORDS + 3;
   localparam integer CASE_WORDS = 3 + MAX_LAYERS * LAYER_WORDS;
   localparam integer QUEUE_DEPTH = 32;
   localparam integer BEAT_BYTES = 16;
@@ -12,6 +13,22 @@
 
   localparam [2:0] SIZE_BEAT = 3'd4;
   localparam [1:0] BURST_INCR = 2'd1;
+
+  // case.hex words of a layer after its descriptor
+  localparam integer TAG_WORD = DESC_WORDS;
+  localparam integer CAUSE_WORD = DESC_WORDS + 1;
+  localparam integer SATURATED_WORD = DESC_WORDS + 2;
+
+  // registers at the same address in both blocks
+  localparam [11:0] REG_ID = 12'h000;
+  localparam [11:0] REG_STATUS = 12'h008;
+  localparam [11:0] REG_IRQ_STATUS = 12'h00c;
+  localparam [11:0] REG_IRQ_ENABLE = 12'h010;
+  localparam [11:0] REG_ERR_STATUS = 12'h014;
+  localparam [11:0] REG_STAGING = 12'h040;
+  localparam [11:0] REG_PUSH = 12'h070;
+  localparam [11:0] REG_REC_INFO = 12'h080;
+  localparam [11:0] REG_REC_SATURATED = 12'h084;
 
   reg clk;
 
@@ -50,6 +67,9 @@
   wire [127:0] m_axi_rdata;
   wire m_axi_rlast;
   wire m_axi_rvalid;
+  wire [2:0] pprot;
+  wire [1:0] m_axi_bresp;
+  wire [1:0] m_axi_rresp;
 
   // design outputs
   wire [31:0] prdata;
@@ -163,6 +183,9 @@
   assign #0.1 m_axi_rdata = rdata_q;
   assign #0.1 m_axi_rlast = rlast_q;
   assign #0.1 m_axi_rvalid = rvalid_q;
+  assign pprot = 3'b000;
+  assign m_axi_bresp = 2'b00;
+  assign m_axi_rresp = 2'b00;
 
   initial begin
     clk = 1'b0;
@@ -469,6 +492,84 @@
       if (^case_words[1] === 1'bx || layers < 1 || layers > MAX_LAYERS) begin
         $display("TEST FAILED: case.hex holds no usable case");
         $finish;
+      end
+    end
+  endtask
+
+  function [31:0] layer_word;
+    input integer layer;
+    input integer index;
+    begin
+      layer_word = case_words[3+layer*LAYER_WORDS+index];
+    end
+  endfunction
+
+  // reset, then the ID register
+  task release_reset;
+    begin
+      repeat (RESET_CYCLES) @(posedge clk);
+      timeout = case_words[1] + RESET_CYCLES;
+      rst_n_q <= 1'b1;
+      @(posedge clk);
+      out_of_reset = 1'b1;
+      expect_read(REG_ID, ID_VALUE, 32'hffff_ffff);
+    end
+  endtask
+
+  task push_layers;
+    integer layer;
+    integer index;
+    begin
+      for (layer = 0; layer < layers; layer = layer + 1) begin
+        for (index = 0; index < DESC_WORDS; index = index + 1) begin
+          apb_write(REG_STAGING + 4 * index, layer_word(layer, index));
+        end
+        apb_write(REG_PUSH, 32'h0);
+      end
+    end
+  endtask
+
+  // poll until no descriptor is pending
+  task wait_for_records;
+    reg [31:0] status;
+    begin
+      status = 32'h1;
+      while (status[0] !== 1'b0) begin
+        repeat (POLL_CYCLES) @(posedge clk);
+        apb_read(REG_STATUS, status);
+      end
+      if (s_irq_done !== 1'b1 || s_irq_error !== 1'b0) begin
+        fail_note($sformatf("irq_done %b irq_error %b after the last record", s_irq_done,
+                            s_irq_error));
+      end
+    end
+  endtask
+
+  // tag, cause and saturation count of the oldest record
+  task check_record;
+    input integer layer;
+    output [31:0] info;
+    reg [31:0] tag;
+    reg [31:0] cause;
+    begin
+      tag = layer_word(layer, TAG_WORD);
+      cause = layer_word(layer, CAUSE_WORD);
+      apb_read(REG_REC_INFO, info);
+      if (info[31] !== 1'b1 || info[15:0] !== tag[15:0] || info[19:16] !== cause[3:0]) begin
+        fail_note($sformatf("record %0d reads %h, expected tag %h cause %0d", layer, info, tag,
+                            cause));
+      end
+      expect_read(REG_REC_SATURATED, layer_word(layer, SATURATED_WORD), 32'hffff_ffff);
+    end
+  endtask
+
+  task clear_interrupts;
+    begin
+      apb_write(REG_IRQ_STATUS, 32'h3);
+      expect_read(REG_IRQ_STATUS, 32'h0, 32'h3);
+      repeat (4) @(posedge clk);
+      if (s_irq_done !== 1'b0) begin
+        fail_note("irq_done still high after IRQ_STATUS was cleared");
       end
     end
   endtask

@@ -57,7 +57,7 @@ and ports, and gw_top contains nothing of it.
 | `dv/tb/` | class-based top-level testbench |
 | `dv/unit/` | unit testbenches (csr, dma, act_buf, datapath, acc_buf, post, seq) |
 | `dv/tests/cases/` | the project's test cases, with the four-lane cases in `reduced/` |
-| `dv/gate/` | gate-level testbenches (one layer, and reset from X) with the bench and reset includes that the nonlinear unit's gate testbenches share, the converter from stimulus file to memory image, behavioural models of the RAM and register-file macros and a check of both models |
+| `dv/gate/` | gate-level testbenches (one layer, and reset from X) with the bench, reset and port connection includes that the nonlinear unit's gate testbenches share, the converter from stimulus file to memory image, behavioural models of the RAM and register-file macros and a check of both models |
 | `dv/mutants/` | mutant table and runner |
 | `formal/` | SymbiYosys proofs (`formal/nlu/` for the nonlinear unit) |
 | `rtl/nlu/` | the nonlinear unit, one folder per unit, `rtl/nlu/nlu.f` the whole block and `rtl/nlu/chk/` its checkers |
@@ -295,7 +295,13 @@ RTL that has not been synthesized since. The register files have no usable Veril
 in the platform, because its models use pin names that do not match the
 Liberty files, so `dv/gate/gw_gate_regfile.v` models them from the Liberty pin
 names. Both macro models turn every word that a write with an unknown enable
-or address could reach into X.
+or address could reach into X. The gate-level rows were measured with the
+testbenches of 52d4527. The current ones share more of their code with the
+engine's and have not been run on a netlist. Icarus compiles them against a
+stand-in module with the netlist's ports, and built with Verilator on the RTL
+in place of the netlist, the case passes in the same 1,407 cycles. The reset
+check passes there too, but Verilator has no unknown values, so that run
+shows only that the testbench works.
 
 ### Layout of the nonlinear unit
 
@@ -423,10 +429,16 @@ Gate level, on that netlist:
 | The same layer with every flop starting at zero | passed | `make gate-test` |
 | Reset from X in Icarus with the platform's cell models and a behavioural RAM model, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | passed | `make gate-reset` |
 
-The three checks passed with the testbenches of fd62bf5 and again with the
-current ones, whose bench and reset code is shared with the nonlinear unit's
+The three checks passed with the testbenches of fd62bf5 and again with those
+of 52d4527, whose bench and reset code is shared with the nonlinear unit's
 and whose RAM model turns every word that a write with an unknown enable or
-address could reach into X. Synthesis had mapped the zero load
+address could reach into X. The testbenches now also share the netlist's port
+connections and the reset, push, poll and record steps, and this version has
+not been run on a netlist. Icarus compiles it against a stand-in module with
+the netlist's ports, and built with Verilator on the reduced RTL in place of
+the netlist, the layer passes in the same 535 cycles. The reset check passes
+there too, which shows only that the testbench works, because Verilator has
+no unknown values. Synthesis had mapped the zero load
 of the compute walker's `band_row_addr` as x & ~x on the old value of one bit
 (an OA21 cell whose inputs are the bit and, through an OR3, its inverse), so
 the layer failed from X before that register got its reset.

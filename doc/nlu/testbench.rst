@@ -13,8 +13,10 @@ Structure
 ---------
 
 The testbench top ``tb_nlu_top`` instantiates gw_nlu_top with the engine's
-APB and AXI interfaces and clocks one environment object. The classes live in
-``gw_nlu_tb_pkg``, which imports the engine's ``gw_tb_pkg``.
+APB and AXI interfaces and clocks one environment object. It takes the port
+connections from ``dv/tb/gw_tb_ports.svh`` and the clock and start-up from
+``dv/tb/gw_tb_start.svh``, which the engine's ``tb_top`` includes as well. The
+classes live in ``gw_nlu_tb_pkg``, which imports the engine's ``gw_tb_pkg``.
 
 .. list-table::
    :header-rows: 1

@@ -249,7 +249,8 @@ A read request moves ``rows`` rows of ``row_bytes`` bytes, row i starting at
 ``base + i * pitch``, into the client's store. Row i lands at word
 ``dest + i * ceil(row_bytes / 32)``, byte 0 of the row at byte 0 of that word,
 and addresses wrap at the store size. When ``pitch`` equals ``row_bytes`` the
-rows are one linear range and bursts run across row ends. gw_seq issues a
+rows are one linear range, so bursts run across row ends and a beat shared by
+two rows is read once. gw_seq issues a
 request only for store space that is free. Weight requests are one block each
 and parameter requests one group (256 bytes) each.
 
@@ -272,8 +273,9 @@ buffer, row i read from bank ``src[OBUF_AW-1:OBUF_LAW]`` at local word
 ``base + i * pitch``. With ``across`` set, row i is instead read from bank
 ``src[OBUF_AW-1:OBUF_LAW] + i`` at local word ``src[OBUF_LAW-1:0]``, which
 writes one output row of consecutive channels, and the request has at most as
-many rows as there are banks from the first one. Rows that are merged into one
-linear range still start at their own buffer words. gw_dma strobes exactly the
+many rows as there are banks from the first one. When ``pitch`` equals
+``row_bytes`` the rows are merged into one linear range as for reads, and each
+row is still read from its own buffer words. gw_dma strobes exactly the
 bytes of the rows. Every accepted request gives exactly one ``src_done`` pulse
 when all its words have been read from the buffer and one ``done`` pulse when
 all its write responses have arrived, each in request order. ``done_err`` goes

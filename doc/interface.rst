@@ -603,6 +603,12 @@ AXI behaviour
 * Read bursts are at most 32 beats and at most 16 are outstanding. Write
   bursts are at most 64 beats and at most 8 are outstanding.
 * No burst crosses a 4 KiB boundary.
+* A tensor is read and written in runs of rows, and a run whose rows are
+  contiguous (each starting at the byte after the end of the one before) is
+  moved as one byte range, with bursts that run across row ends and a 16-byte
+  word shared by two rows transferred in one beat. Beyond these rules, where
+  bursts start and end is left to the block, and software must not depend on
+  it.
 * A read may cover bytes outside a tensor within the 16-byte words that hold
   tensor bytes. Writes strobe only output bytes.
 * W beats of a burst are sent only after its AW has been accepted, and in AW

@@ -13,8 +13,10 @@ Structure
 ---------
 
 The testbench top ``tb_nlu_top`` instantiates gw_nlu_top with the engine's
-APB and AXI interfaces and clocks one environment object. The classes live in
-``gw_nlu_tb_pkg``, which imports the engine's ``gw_tb_pkg``.
+APB and AXI interfaces and clocks one environment object. It takes the port
+connections from ``dv/tb/gw_tb_ports.svh`` and the clock and start-up from
+``dv/tb/gw_tb_start.svh``, which the engine's ``tb_top`` includes as well. The
+classes live in ``gw_nlu_tb_pkg``, which imports the engine's ``gw_tb_pkg``.
 
 .. list-table::
    :header-rows: 1
@@ -616,10 +618,12 @@ directives that this testbench cannot check, such as error ranges, aborts and
 ``errors`` lines other than all zero. The memory answers every burst after a
 fixed latency and never stalls.
 
-``dv/nlu/gate/tb_nlu_gate_case.v`` takes its AXI memory, APB tasks and output
-comparison from ``dv/gate/gw_gate_bench.vh``, which the engine's
-``tb_gate_case`` includes as well. After reset it reads ``ID``, enables both
-interrupts, pushes the descriptors and polls ``STATUS`` until ``BUSY`` is
+``dv/nlu/gate/tb_nlu_gate_case.v`` takes its AXI memory, APB tasks, reset,
+push and poll steps, record check and output comparison from
+``dv/gate/gw_gate_bench.vh``, which the engine's ``tb_gate_case`` includes as
+well. The gate-level testbenches of both blocks connect the netlist through
+``dv/gate/gw_gate_ports.vh``. After reset the testbench reads ``ID``, enables
+both interrupts, pushes the descriptors and polls ``STATUS`` until ``BUSY`` is
 clear. It then checks:
 
 * every push and register access is answered without ``pslverr`` and with

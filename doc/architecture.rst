@@ -623,6 +623,59 @@ at the end of a layer would shorten the drain, but their shorter write bursts
 leave W bound by the 8 outstanding writes while the array still runs at the
 read rate, so the last slots keep the planned size.
 
+``make perf`` gives the figures below for this layer against the 80% target,
+with the plans that were tried and not kept. The last row is a measurement
+listed with the others, with every read latency at 300 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 14 12 28
+
+   * - Plan
+     - Planar (``perf_dw_56x56``)
+     - Row-interleaved (``perf_dw_56x56_interleaved``)
+     - Read latency 300 (``perf_dw_56x56_rd300``)
+     - Other effects
+   * - As built
+     - 76.4%
+     - 78.9%
+     - 74.6%
+     -
+   * - The last group of a layer written in slots of 8 rows rather than 14
+       (28-beat write bursts)
+     - 72.0%
+     - 78.9%
+     - 70.0%
+     - 8 writes outstanding 38% of the time, depthwise back-to-back gap of
+       23 cycles, 1×1 gap case slower
+   * - The last full run of a layer read as two halves of 4 rows
+     - 75.8%
+     - 79.3%
+     - 74.8%
+     - planar drain of 1,278 cycles
+   * - Earlier attempt, the last read runs of a layer tapered
+     - 73.9%
+     - 77.5%
+     - not recorded
+     - back-to-back gap of 38 cycles
+   * - Earlier attempt, runs of 18 rows
+     - 72.9%
+     - 76.4%
+     - not recorded
+     -
+
+The read channel is no longer short of reads in flight. A trace of
+``perf_dw_56x56`` (``+perf_trace``) shows R moving its 12,680 beats between
+about cycle 300 and cycle 14,690, 0.88 beats per cycle against the 0.9 that
+the handshake stalls allow. The other idle cycles (3,871 in all) are at the
+ends and on the write side. The array is busy for 56 of the first 1,024
+cycles, while the planner runs (194 cycles) and the first runs arrive. It
+waits 766 cycles for output buffer space, because W moves at about the
+array's rate and a bank holds only two slots of 14 rows. After the last read
+it computes the last run set (about 560 cycles) and then, in planar output,
+waits 1,160 cycles for the last slot to drain (511 in row-interleaved output).
+Up to the last beat the array is 82.2% busy.
+
 Narrow 1×1 layers
 ~~~~~~~~~~~~~~~~~
 

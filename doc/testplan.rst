@@ -526,6 +526,13 @@ request across banks, the form that gw_seq issues. The strobe and byte-count
 checks run in their own tasks to 12 steps, which reach every W beat of such a
 request but not its done.
 
+Unbounded proofs of the bounded tasks were tried without a result. PDR on
+the DMA read and write tasks stayed undecided after 15 minutes. PDR and
+k-induction on R-beat ownership, with harness and tracking-queue invariants,
+stayed undecided or failed induction within 10 minutes each. k-induction and
+PDR on the completion-order harness, with queue-content invariants added,
+stayed undecided in runs of 5 to 15 minutes.
+
 Mutants
 -------
 

@@ -519,6 +519,30 @@ performance figure at 16-bit output, against the specification's 1.25.
      - Row-interleaved
      - 1.250 (missed by 14 cycles)
 
+SOFTMAX_S at 16-bit output on the row-interleaved tensor took 1.520 cycles
+per read beat before two changes. The first, 16 output slots and channel
+groups of one full OUT command, took it to 1.388. The second issues a group's
+OUT commands between the next group's SUM commands, which brought it to 1.250
+and SOFTMAX_C at 16-bit output on a planar tensor from 1.238 to 1.186. The
+last group's OUT pass has no SUM pass beside it and runs at the write
+channel's rate, so writes go on for 1,805 cycles after the last read beat.
+These group sizes were also tried on the row-interleaved SOFTMAX_S case and
+not kept, because shorter groups shorten the read commands and the read
+channel then idles longer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Channel groups
+     - Cycles per read beat
+   * - A short last group (16, 16, 16, 8 and 8 channels)
+     - 1.318
+   * - Groups of 8 channels
+     - 1.709
+   * - Groups of 32 channels
+     - 1.342
+
 An ELEM or OUT command takes the lowest free output slot when it is issued.
 Its write request waits for the command's retirement and, when an older
 descriptor still held overlaps its output range, for that descriptor's

@@ -1,0 +1,657 @@
+Grasswren-CNN implementation
+============================
+
+Both blocks are taken through the stock OpenROAD flow on the ASAP7 platform at
+a clock period of 2,083 ps, with ``syn/config.mk`` and
+``syn/constraints.sdc``. Synthesis runs the flow's Yosys step on a whole block,
+and OpenSTA then times the netlist at the slow corner before placement. Layout
+is run unit by unit, because neither block fits the 40,000 cells up to which
+the flow takes a block whole. The engine is laid out at a reduced configuration
+and the nonlinear unit at its own parameters. The netlists of ``make
+synth-reduced`` and ``make synth-nlu`` are also simulated at gate level in
+Icarus. None of these targets is part of CI.
+
+Synthesis
+---------
+
+``make synth`` synthesizes the full-size gw_top, ``make synth-reduced`` the
+reduced configuration and ``make synth-nlu`` gw_nlu_top. Each then times its
+netlist as described under "Timing before placement". Runtimes were measured on
+a machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 14 12 8 14 26
+
+   * - Target
+     - Commit
+     - Cells
+     - Area (µm²)
+     - Macros
+     - Worst setup slack, WC (ps)
+     - Runtime and peak memory
+   * - ``make synth``
+     - fba211f
+     - 1,575,905
+     - 295,334
+     - 44
+     - 527.7
+     - 3 hours 16 minutes, 5.8 GB
+   * - ``make synth-reduced``
+     - fd62bf5
+     - 864,742
+     - 141,607
+     - 15
+     - 504.1
+     - 1 hour 49 minutes in Yosys, 2.5 GB
+   * - ``make synth-nlu``
+     - a82a0b1
+     - 463,342
+     - 109,811
+     - 128
+     - 601.7
+     - 42 minutes in Yosys, 1.2 GB
+   * - ``make synth-nlu``
+     - fd62bf5
+     - 452,293
+     - 108,475
+     - not recorded
+     - 668.0
+     - not recorded
+
+The macros of the full-size and reduced netlists are RAM macros. Those of the
+nonlinear unit are 16 RAM banks of the output buffer and 112 register files.
+
+The worst paths of these runs are given below. The full-size run before the
+registered reads-done flags is listed as well, because its path is the one
+that the later cursor resets touch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 10 8 42
+
+   * - Target
+     - Commit
+     - Slack (ps)
+     - Cells
+     - From, to
+   * - ``make synth``
+     - fba211f
+     - 527.7
+     - 33
+     - hazard index of gw_seq_hazard, state of gw_seq_plan
+   * - ``make synth``
+     - before the registered reads-done flags
+     - 30.2
+     - 47
+     - read counters of gw_seq_hazard, cursor address of gw_seq_write
+   * - ``make synth-reduced``
+     - fd62bf5
+     - 504.1
+     - 36
+     - hazard index of gw_seq_hazard, state of gw_seq_plan
+   * - ``make synth-nlu``
+     - a82a0b1
+     - 601.7
+     - 37
+     - rows per command of the sequencer's pass cursor, OUT lead of
+       gw_nlu_seq_walk
+
+None of the three netlists is of the current RTL.
+
+* The RTL of fba211f has the registered reads-done flags, the full read runs
+  and the slot sizing fix. It does not have the later resets of control
+  registers, the abort fix in gw_seq_track, the channel blocks of narrow 1×1
+  layers in gw_seq_plan or the register modules shared with the nonlinear
+  unit. The reset added to the cursor registers of gw_seq_write puts one more
+  gate on the path that was worst before the registered reads-done flags.
+* The RTL of fd62bf5 has the split of gw_seq_plan into its steps and the reset
+  of the compute walker's band row address, but not the shared register
+  modules.
+* The RTL of a82a0b1 has the nonlinear unit's interleaved pass order, the
+  shared register modules and the reset of the sequencer cursor's position.
+  It does not have the split of gw_nlu_reduce into banks or the reset of the
+  walker's group-fit counter. The run on fd62bf5 was made before all of these
+  changes.
+
+Timing before placement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``syn/timing.tcl`` times the netlist with OpenSTA at 2,083 ps with the
+slow-corner (WC) libraries and ``syn/constraints.sdc``. Paths from ``rst_n``
+are left out, because synthesis leaves the reset net unbuffered, and are left
+to the layout flow. The netlist is timed twice. The first analysis takes it as
+synthesized. The second times every other net of more than 16 loads as a
+buffer tree of four loads per buffer, with a 10 fF load on its driver and
+50 ps per tree level. The script also counts cells, area and macros, and
+reports the worst path to each of the 40 worst endpoints.
+
+``syn/timing_summary.py`` prints these figures and fails when a section of the
+report is missing or the slack is negative. In the ``make synth`` run on
+fba211f both analyses give a worst slack of 527.7 ps, and no endpoint fails.
+The slack is measured before placement, with no wires and only an estimate for
+the buffering of high-fanout nets, so it is not a sign-off figure.
+
+Reduced configuration
+---------------------
+
+``make synth-reduced``, ``make pnr`` and the gate-level targets of the engine
+build it with these defines. The same build runs the four-lane cases of
+``make reduced-test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Define
+     - Full size
+     - Reduced
+   * - ``GW_LANES``
+     - 16
+     - 4
+   * - ``GW_ACT_WORDS``
+     - 4,096
+     - 2,048
+   * - ``GW_WGT_WORDS``
+     - 1,024
+     - 256
+   * - ``GW_OBUF_WORDS``
+     - 1,024
+     - 256
+   * - ``GW_ACC_PIXELS``
+     - 1,024
+     - 1,024
+
+Four lanes is the smallest lane count the array supports, because a 3×3 beat
+carries four input channels and a 1×1 beat 36 channels in four lane groups.
+The stores are cut so that every activation bank, the weight ring and every
+output buffer bank is one RAM macro. What changes for software is given in the
+interface specification, section "Reduced configuration". Every mode runs at
+this size, depthwise included, and the 21 four-lane cases in
+``dv/tests/cases/reduced/`` pass on it (``make reduced-test``, part of
+``make test``).
+
+The reduced block is still far more than 40,000 cells (863,942 in the
+``make synth-reduced`` run before the one on fd62bf5), because the line
+readers of gw_act_buf (11,468 cells each) shrink only from 48 to 36 with the
+lane count. A 1×1 beat needs 36 of them at any size.
+
+Layout
+------
+
+``make pnr`` lays out the units of both blocks from synthesis to routing and
+then runs ``syn/pnr_report.py`` on each unit's reports. The engine's units are
+listed in ``PNR_UNITS`` and those of the nonlinear unit in ``NLU_PNR_UNITS``,
+both in ``syn/units.mk`` and smallest first. ``make pnr-unit UNIT=<name>`` lays
+out one unit, ``make pnr-nlu`` the nonlinear unit's units, and
+``make -j 2 pnr`` runs two at a time.
+
+The flow variant and the design name are the unit's name, so every unit has
+its own results, reports and logs. A module with interface ports is laid out
+through a wrapper with flat ports in ``syn/wrap/`` (named ``<module>_flat``).
+A wrapper of a library module names the wrapped module and the folder of its
+package in ``syn/units.mk``. A module that repeats is laid out once. Units
+whose ports would not fit around a die sized for 40% utilization get a larger
+square die, set in ``syn/units.mk``.
+
+``syn/pnr_report.py`` fails a unit on a missed criterion or a missing report.
+A unit passes with every net routed, no router DRC violation, and no negative
+setup or hold slack at WC or BC. For every port it prints the minimum and
+maximum delay and the worst hold and setup slack through it at both corners.
+
+Hold repair aims 20 ps above zero (``HOLD_SLACK_MARGIN`` in
+``syn/config.mk``). gw_acc_buf_flat failed BC hold by 6.9 ps in its first run
+and passed in its second, after this margin was set.
+
+Engine layout units
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Block unit
+     - Layout units
+     - Left out
+   * - gw_seq
+     - gw_seq_track, _fetch, _write, _compute, _act, _plan, _hazard
+     - the connecting logic of gw_seq
+   * - gw_act_buf
+     - gw_act_buf_store, _plan, _issue, gw_act_buf_line
+     - its own logic, 4,594 cells including the segment queue
+   * - gw_pe_array
+     - gw_pe_lane
+     - the weight-set select and tag pipeline, 5,639 cells
+   * - gw_dma
+     - gw_dma_rd_flat, gw_dma_wr_beats, _range, _resp, _pack,
+       gw_dma_wr_src_flat, gw_dma_wr_queue_flat
+     - the error arbiter of gw_dma, and the own logic of gw_dma_wr without
+       its W data queue (3,708 cells, ``make synth-reduced``)
+   * - gw_post
+     - gw_post_lane, gw_post_params_flat, gw_post_obuf_flat
+     - its own logic
+   * - gw_csr, gw_wgt, gw_mult_bank, gw_acc_buf
+     - the ``_flat`` wrapper of each
+     - nothing
+
+The repeated modules laid out once are gw_act_buf_line, gw_pe_lane and
+gw_post_lane. gw_dma_wr is split because it is 59,285 cells as a whole. Its W
+data queue is an instance of the library FIFO gw_fifo (32 entries of 148 bits,
+26,111 cells in ``make synth-reduced``) and is laid out through
+gw_dma_wr_queue_flat. The rest of the own logic of gw_dma_wr (its job, range,
+command and burst queues) has no flat boundary of its own, and gw_top only
+wires the units together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 14 12 8 8 18
+
+   * - Unit
+     - Cells after synthesis
+     - Die edge (µm)
+     - Setup WNS WC / BC (ps)
+     - Hold WNS WC / BC (ps)
+     - Runtime (min)
+     - Peak memory (GB)
+     - Target
+   * - gw_dma_wr_beats
+     - 598
+     - 16.1
+     - 852.8 / 1,126.1
+     - 8.0 / 12.1
+     - 8.6
+     - 1.23
+     - ``make pnr-unit``
+   * - gw_dma_wr_range
+     - 1,587
+     - 24.3
+     - 890.6 / 1,307.0
+     - 5.9 / 10.4
+     - 13.0
+     - 1.40
+     - ``make pnr-unit``
+   * - gw_seq_fetch
+     - 4,013
+     - 90
+     - 851.1 / 1,098.8
+     - 44.6 / 18.1
+     - 70.6
+     - 4.74
+     - ``make pnr-unit``
+   * - gw_dma_wr_resp
+     - 4,028
+     - 39.5
+     - 607.8 / 990.5
+     - 9.7 / 9.7
+     - 25.5
+     - 2.16
+     - ``make pnr-unit``
+   * - gw_seq_track
+     - 5,740
+     - 46.8
+     - 766.4 / 1,046.9
+     - 33.5 / 15.1
+     - 66.9
+     - 2.58
+     - ``make pnr-unit``
+   * - gw_post_lane
+     - 6,264
+     - 45.0
+     - 680.8 / 1,226.6
+     - 27.8 / 16.4
+     - 34.9
+     - 2.62
+     - ``make pnr-unit``
+   * - gw_act_buf_issue
+     - 2,993
+     - 45.0
+     - 774.6 / 1,035.5
+     - 58.1 / 48.0
+     - 30.5
+     - 2.16
+     - ``make pnr-unit``
+   * - gw_act_buf_plan
+     - 6,818
+     - 50.1
+     - 864.4 / 1,136.5
+     - 53.6 / 51.6
+     - 47.1
+     - 3.67
+     - ``make pnr-unit``
+   * - gw_acc_buf_flat (2 RAM macros)
+     - 7,016
+     - 131.3
+     - 851.0 / 1,452.1
+     - 39.8 / 0.7
+     - 135.9
+     - 4.59
+     - ``make pnr-unit``
+   * - gw_seq_compute
+     - 13,306
+     - 90
+     - 391.1 / 1,098.4
+     - 58.4 / 39.7
+     - 167.0
+     - 5.89
+     - ``make pnr-unit``
+   * - gw_seq_plan
+     - 14,431
+     - 70.9
+     - 750.2 / 1,046.5
+     - 56.8 / 47.6
+     - 195.0
+     - 5.41
+     - ``make pnr-unit``
+
+These units have every net routed and no router DRC violation, and none has
+negative setup or hold slack at WC or BC at 2,083 ps. gw_acc_buf_flat, the
+only one with RAM macros so far, has a BC hold slack of 0.7 ps after routing.
+
+Some of these figures are not of the current RTL or constraints:
+
+* The first six units in the table were run with a minimum input delay of
+  20 ps, before the constraints added the driving flops' clock insertion
+  delay (140 ps) to it.
+* gw_seq_track, gw_act_buf_issue, gw_act_buf_plan and gw_acc_buf_flat were
+  laid out before their latest RTL changes, which added resets to control
+  registers and, in gw_seq_track, fixed an abort that met a completion.
+* gw_seq_compute and gw_seq_plan were laid out on the RTL of fd62bf5, the
+  current RTL of both units.
+
+Runtimes are from a machine shared with other jobs, at a load average of about
+13, and about 20 for gw_seq_compute and gw_seq_plan. On that machine units of
+13,000 to 14,000 cells took close to three hours each, so the whole list takes
+well over a day of machine time at two units at a time. ``make pnr`` as a whole
+has not been run.
+
+Four more units were started and stopped without a figure, each to free memory
+for other checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - Where it was stopped
+   * - gw_csr_flat
+     - In its first pass of detailed routing, after about two and a half
+       hours. It is about 34,000 cells and needed 7.5 to 8 GB in detailed
+       routing.
+   * - gw_dma_rd_flat
+     - In its first pass of detailed routing, after about two and a half
+       hours. It is about 32,000 cells and needed 7.5 to 8 GB in detailed
+       routing.
+   * - gw_dma_wr_queue_flat
+     - Killed in detailed routing at about 8 GB, after about an hour and a
+       half of it. It is 26,160 cells after synthesis in ``make pnr-unit``.
+   * - gw_post_params_flat
+     - In its first optimization pass of detailed routing, after an hour and
+       a half, with 2,814 violations after the initial pass.
+
+The other 11 units have not been laid out. Among them are the RAM macro units
+gw_act_buf_store, gw_wgt_flat and gw_post_obuf_flat. The logic of gw_seq,
+gw_act_buf, gw_pe_array, gw_dma, gw_dma_wr and gw_post outside their layout
+units has no layout of its own.
+
+Nonlinear unit layout units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The nonlinear unit has no reduced size, because its 16 lanes are the 16 bytes
+of a beat, so its units are built at the block's own parameters with the same
+configuration and SDC as the engine's. A unit whose stores map to macros names
+them in ``syn/units.mk`` (``<unit>_MACROS``), and gw_nlu_recip is built with
+the tag width that gw_nlu_eval gives it (``<unit>_PARAMS``). gw_nlu_reduce and
+gw_nlu_reduce_sum (66,952 and 46,323 cells) are split by stage and by bank
+(nonlinear unit architecture, section "Datapath pipeline"), and their 16 slot
+banks and 16 sum banks are laid out once each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Block unit
+     - Layout units
+     - Left out
+   * - gw_nlu_seq
+     - gw_nlu_seq_track, _progress, _write, _admit, _walk
+     - the connecting logic of gw_nlu_seq and its request and command queues
+   * - gw_nlu_eval
+     - gw_nlu_ratio, gw_nlu_recip, gw_nlu_exp_step
+     - the own logic of gw_nlu_eval and gw_nlu_exp (2,772 cells), and
+       gw_nlu_exp_tables (3,628 cells), which has no clock
+   * - gw_nlu_reduce
+     - gw_nlu_reduce_bank, _sum_bank, _tree, _lookup
+     - the hold and slot stages of gw_nlu_reduce, and the beat fields,
+       reciprocal stream and stream queue of gw_nlu_reduce_sum
+   * - gw_nlu_out
+     - gw_nlu_ratio, gw_nlu_out_buf_flat
+     - its own logic, 8,828 cells
+   * - gw_nlu_table, gw_nlu_csr
+     - the ``_flat`` wrapper of each
+     - nothing
+   * - gw_dma
+     - none, the engine's gw_dma units stand for it
+     - all of it
+   * - gw_nlu_top
+     - none
+     - its own logic, 2,068 cells
+
+The block's gw_dma differs from the engine's reduced one only in the output
+buffer address, 10 bits rather than 8, which widens the request's source field
+by two bits and the bank counter of gw_dma_wr_src from 2 to 4 bits. Its read
+side, with the word FIFO and the read geometry FIFO, is the same logic at both
+sizes, so the engine's gw_dma_rd_flat, gw_dma_wr_* and gw_dma_wr_queue_flat
+units stand for it (the W queue is 26,111 cells in the engine and 26,113
+here). The descriptor queue is laid out inside gw_nlu_csr_flat.
+gw_nlu_exp_tables was laid out once, with every net routed, no router DRC
+violation and positive slack against its port budgets, and then taken off the
+list, because ``syn/pnr_report.py`` fails a unit without a clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 14 12 8 8 18
+
+   * - Unit
+     - Cells after synthesis
+     - Die edge (µm)
+     - Setup WNS WC / BC (ps)
+     - Hold WNS WC / BC (ps)
+     - Runtime (min)
+     - Peak memory (GB)
+     - Target
+   * - gw_nlu_reduce_sum_bank (1 register file)
+     - 1,790
+     - 36.9
+     - 758.0 / 1,035.0
+     - 20.0 / 14.4
+     - 24.8
+     - 1.73
+     - ``make pnr-unit``
+   * - gw_nlu_seq_track
+     - 2,790
+     - 32.4
+     - 731.6 / 1,041.4
+     - 50.6 / 48.2
+     - 50.0
+     - 1.78
+     - ``make pnr-unit``
+   * - gw_nlu_reduce_bank (2 register files)
+     - 3,206
+     - 42.3
+     - 1,040.5 / 1,154.4
+     - 25.4 / 51.5
+     - 42.5
+     - 2.03
+     - ``make pnr-unit``
+   * - gw_nlu_seq_progress
+     - 4,339
+     - 55
+     - 703.2 / 1,139.8
+     - 74.3 / 50.9
+     - 28.9
+     - 2.41
+     - ``make pnr-unit``
+   * - gw_nlu_ratio
+     - 5,195
+     - 42.5
+     - 810.9 / 1,450.9
+     - 34.8 / 29.0
+     - 48.8
+     - 2.28
+     - ``make pnr-unit``
+
+These units have every net routed and no router DRC violation, and
+``syn/pnr_report.py`` passes them. Each was laid out on its current RTL.
+gw_nlu_seq_write was stopped once in detailed routing (2,338 violations after
+the first pass) and, started again, was still in detailed routing, as was
+gw_nlu_out_buf_flat in placement, when these figures were entered. The other
+eight units (gw_nlu_table_flat, gw_nlu_seq_admit, gw_nlu_recip,
+gw_nlu_exp_step, gw_nlu_reduce_tree, gw_nlu_reduce_lookup, gw_nlu_seq_walk
+and gw_nlu_csr_flat) have not been laid out.
+
+Corners and input delays
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two weaknesses of the layout setup have not been looked into. The BC library
+set of the flow mixes FF libraries of 2025 with SS libraries of 2021, so
+OpenSTA warns that some XNOR, XOR and half-adder arcs of one are missing from
+the other (STA-1111), and what that does to BC timing is not known. The
+minimum input delay carries a fixed 140 ps for the clock insertion delay of
+the driving flops, while gw_csr_flat showed hold violations of up to 114 ps
+before repair after CTS, which suggests a deeper clock tree there.
+
+Gate level
+----------
+
+The netlists are simulated in Icarus. A run from X uses the platform's cell
+models as they are. A run from zero replaces the model of the flop cell with
+``dv/gate/gw_gate_dff_zero.v``. The RAM macros are modelled by
+``dv/gate/gw_gate_fakeram.v``. The register files have no usable Verilog model
+in the platform, because its models use pin names that do not match the
+Liberty files, so ``dv/gate/gw_gate_regfile.v`` models them from the Liberty
+pin names. Both macro models turn every word that a write with an unknown
+enable or address could reach into X. The testbenches of both blocks share
+their bench, reset and port connection code in ``dv/gate/``.
+
+Engine
+~~~~~~
+
+These checks ran on the ``make synth-reduced`` netlist of fd62bf5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 15 25
+
+   * - Check
+     - Result
+     - Target
+   * - One four-lane 3×3 layer (``reduced_gate_conv3x3``) in Icarus started
+       from X with the platform's cell models, pushed over APB, served over
+       AXI from a memory image, record and all 128 output bytes compared with
+       the model
+     - passed (535 cycles)
+     - ``make gate-test-x``
+   * - The same layer with every flop starting at zero
+     - passed
+     - ``make gate-test``
+   * - Reset from X in Icarus with the platform's cell models and a
+       behavioural RAM model, every valid, ready, interrupt and APB response
+       output known in reset and for 32 cycles after, then an ``ID`` read
+     - passed
+     - ``make gate-reset``
+
+The three checks passed with the testbenches of fd62bf5 and again with those
+of 52d4527, whose bench and reset code is shared with the nonlinear unit's and
+whose RAM model turns every word that a write with an unknown enable or
+address could reach into X. The testbenches now also share the netlist's port
+connections and the reset, push, poll and record steps, and this version has
+not been run on a netlist. Icarus compiles it against a stand-in module with
+the netlist's ports. Built with Verilator on the reduced RTL in place of the
+netlist, the layer passes in the same 535 cycles. The reset check passes there
+too, which shows only that the testbench works, because Verilator has no
+unknown values.
+
+Nonlinear unit
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 26 18
+
+   * - Netlist
+     - Check
+     - Result
+     - Target
+   * - a82a0b1
+     - Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB
+       and served over AXI from a memory image, every flop starting at zero,
+       records and all 174 output bytes compared with the model
+     - passed (1,407 cycles)
+     - ``make nlu-gate-test``
+   * - a82a0b1
+     - The netlist from X with the platform's cell models, every valid,
+       ready, interrupt and APB response output known in reset and for 32
+       cycles after, then an ``ID`` read
+     - passed
+     - ``make nlu-gate-reset``
+   * - a82a0b1
+     - The four descriptors started from X
+     - failed, ``m_axi_rready`` unknown from cycle 387
+     - ``make nlu-gate-test-x``
+   * - fd62bf5
+     - The four descriptors, every flop starting at zero
+     - passed (3 minutes 41 seconds, 4.3 GB)
+     - ``make nlu-gate-test``
+   * - fd62bf5
+     - Reset from X
+     - passed (2 minutes 18 seconds, 4.6 GB)
+     - ``make nlu-gate-reset``
+   * - fd62bf5
+     - The four descriptors started from X
+     - failed at cycle 96
+     - ``make nlu-gate-test-x``
+
+The case and the reset check first passed on the netlist of fd62bf5. The rows
+of a82a0b1 were measured with the testbenches of 52d4527. The current ones
+share more of their code with the engine's and have not been run on a
+netlist. Icarus compiles them against a stand-in module with the netlist's
+ports, and built with Verilator on the RTL in place of the netlist, the case
+passes in the same 1,407 cycles. The reset check passes there too, but
+Verilator has no unknown values, so that run shows only that the testbench
+works.
+
+Unknown values from synthesis
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A register without a reset whose load synthesis builds from its own output can
+stay unknown from power-up in a netlist started from X, although the RTL
+leaves it known. Each register found so far has been given a reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Netlist
+     - Register
+     - What was traced
+   * - engine, before fd62bf5
+     - the compute walker's ``band_row_addr``
+     - Synthesis mapped its zero load as x & ~x on the old value of one bit
+       (an OA21 cell whose inputs are the bit and, through an OR3, its
+       inverse), so the layer failed from X. The register has had a reset
+       since, and the layer passes from X on fd62bf5.
+   * - nonlinear unit, fd62bf5
+     - the walker's loop counter ``outer_left``
+     - Synthesis built its hold term from its own output
+       (D = AO21(A1 = Q, A2, B = OA211(..., C = ~Q))), so its load stayed
+       unknown although both terms were 1, and the case failed at cycle 96.
+       The cursor's position registers now have a reset, and the case then
+       runs to cycle 387.
+   * - nonlinear unit, a82a0b1
+     - bit 0 of the walker's group-fit counter ``fit_bit``
+     - Synthesis built its load from its own output (AO21 with A1 = ~Q and
+       B = Q & 1, unknown although both selects are 1). It stays unknown from
+       power-up and spreads into the walker's state once a second
+       descriptor's group is fitted (cycle 381). ``m_axi_rready`` becomes
+       unknown at cycle 387, then ``m_axi_arvalid`` and both interrupts. A
+       dump of that run traced it. ``fit_bit`` now has a reset, on RTL that
+       has not been synthesized and run again since.

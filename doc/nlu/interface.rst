@@ -160,7 +160,7 @@ Functions
 ~~~~~~~~~
 
 SIGMOID and TANH use the difference D = x − ZX (−255 to 255) and the
-product P = M·|D| (below 2^24):
+product P = M·\|D\| (below 2^24):
 
 .. list-table::
    :header-rows: 1
@@ -189,7 +189,7 @@ Error bound
 
 Every unsaturated output y satisfies
 
-    |y − (f·2^Q + ZY)| ≤ 1/2 + ε
+    \|y − (f·2^Q + ZY)\| ≤ 1/2 + ε
 
 where f is the exact function of the exact t, and
 
@@ -228,17 +228,17 @@ Exponential
 ~~~~~~~~~~~
 
 Write a_j for the exact factors and b_j for the table values, both in units
-of 2^−40, so |b_j − a_j| ≤ 1/2 and b_j ≤ 2^40. Each product step rounds half
+of 2^−40, so \|b_j − a_j\| ≤ 1/2 and b_j ≤ 2^40. Each product step rounds half
 up once, adding at most 1/2. With P_j the exact partial product of the first
 j + 1 factors (at most 2^40) and p_0 = b_0,
 
-    |p_j − P_j| ≤ |p_(j−1) − P_(j−1)|·b_j/2^40 + P_(j−1)·|b_j − a_j|/2^40 + 1/2
-               ≤ |p_(j−1) − P_(j−1)| + 1
+    \|p_j − P_j\| ≤ \|p_(j−1) − P_(j−1)\|·b_j/2^40 + P_(j−1)·\|b_j − a_j\|/2^40 + 1/2
+               ≤ \|p_(j−1) − P_(j−1)\| + 1
 
-so |p4 − 2^40·e^−u| ≤ 1/2 + 4 = 9/2. The final step rounds to units of 2^−36
+so \|p4 − 2^40·e^−u\| ≤ 1/2 + 4 = 9/2. The final step rounds to units of 2^−36
 and adds at most 1/2 of those, so
 
-    |E − 2^36·e^−u| ≤ 1/2 + 9/32 = 25/32 = δ.
+    \|E − 2^36·e^−u\| ≤ 1/2 + 9/32 = 25/32 = δ.
 
 For u ≥ 32 the error is 2^36·e^−32, below 0.001.
 
@@ -251,24 +251,24 @@ R ≤ 2^48/Mn < R + 1 and A·2^(e−2) ≤ N < (A + 1)·2^(e−2), with
 Mn ≥ 2^23. From above, v ≤ N/(Mn·2^e) < N/(S − 2^e), and 2^e/S ≤ 2^−23, so
 v − f' < f'·2^−23/(1 − 2^−23) ≤ 2^−23·(1 + 2^−22). From below,
 v > (N − 2^(e−2))·(1 − 2^−24)/S, so f' − v < 2^−24 + 2^−25. Hence
-|v − f'| ≤ ρ. The output rounding is r = round(2^Q·v) exactly, because r is
-computed from the whole product P, so |r − 2^Q·f| ≤ 1/2 + 2^Q·(|v − f'| +
-|f' − f|). Adding ``ZY`` is exact when the output is not saturated.
+\|v − f'\| ≤ ρ. The output rounding is r = round(2^Q·v) exactly, because r is
+computed from the whole product P, so \|r − 2^Q·f\| ≤ 1/2 + 2^Q·(\|v − f'\| +
+\|f' − f\|). Adding ``ZY`` is exact when the output is not saturated.
 
 Composition
 ~~~~~~~~~~~
 
-Let g = e^−u and g' = E·2^−36, so |g' − g| ≤ δ·2^−36.
+Let g = e^−u and g' = E·2^−36, so \|g' − g\| ≤ δ·2^−36.
 
 * SIGMOID: f' is 1/(1 + g') or g'/(1 + g'), whose derivatives in g have
-  magnitude at most 1 on 0 ≤ g ≤ 1, so |f' − f| ≤ δ·2^−36.
+  magnitude at most 1 on 0 ≤ g ≤ 1, so \|f' − f\| ≤ δ·2^−36.
 * TANH: f' = (1 − g')/(1 + g') with derivative magnitude at most 2, so
-  |f' − f| ≤ 2δ·2^−36. The sign is applied after rounding, so negative
+  \|f' − f\| ≤ 2δ·2^−36. The sign is applied after rounding, so negative
   outputs round half away from zero as well.
 * Softmax with n elements: with exact terms E_i = 2^36·e^−u_i and computed
   terms E'_i, the maximum element has no error, so the sums S and S' differ
   by at most (n − 1)·δ, and both are at least 2^36. Then
-  |E_i/S − E'_i/S'| ≤ ((n − 1)·δ·E_i/S + δ)/S' ≤ n·δ·2^−36.
+  \|E_i/S − E'_i/S'\| ≤ ((n − 1)·δ·E_i/S + δ)/S' ≤ n·δ·2^−36.
 
 Adding 2^Q·ρ from the ratio stage gives the table above.
 

@@ -103,14 +103,18 @@
   assign apb.pstrb = '1;
   assign apb.pprot = '0;
 
-  // abstract sequencer, which answers everything it took, in the order taken
+  logic desc_take;
+
+  assign desc_take = desc.desc_valid && desc.desc_ready;
+
+  // abstract sequencer, which answers everything it took, in the order taken, unless the
+  // harness brings the sequencer's own units
+`ifndef GW_FV_SEQ_UNITS
   logic [QUEUE_DEPTH-1:0][LAYER_W-1:0] held_layer;
   logic [LAYER_W:0] held_head;
   logic [LAYER_W:0] held_tail;
-  logic desc_take;
 
   assign desc.desc_ready = pick.desc_ready;
-  assign desc_take = desc.desc_valid && desc.desc_ready;
   assign desc.done_valid = (held_head != held_tail) && pick.done_go;
   assign desc.draining = pick.draining;
   assign desc.idle = (held_head == held_tail);
@@ -140,6 +144,7 @@
       end
     end
   end
+`endif
 
   // every accepted push in order, with the cause of its record once written
   logic [RING-1:0][TAG_W-1:0] ring_tag;

@@ -1,3 +1,8 @@
+// harness with the free choices
+`ifndef GW_FV_TOP
+`define GW_FV_TOP gw_nlu_csr_fv
+`endif
+
 module gw_nlu_csr_check
   import gw_pkg::*;
   import gw_nlu_pkg::*;
@@ -42,12 +47,12 @@ module gw_nlu_csr_check
       done <= 1'b0;
       if (start) begin
         busy <= 1'b1;
-      end else if (busy && gw_nlu_csr_fv.check_done) begin
+      end else if (busy && `GW_FV_TOP.check_done) begin
         busy <= 1'b0;
         done <= 1'b1;
-        code <= CHECK_W'(gw_nlu_csr_fv.check_code);
+        code <= CHECK_W'(`GW_FV_TOP.check_code);
         staged <= '0;
-        staged.tag <= gw_nlu_csr_fv.check_tag;
+        staged.tag <= `GW_FV_TOP.check_tag;
       end
     end
   end

@@ -238,6 +238,98 @@ every bin as well.
      - ``irq_done`` and ``irq_error`` rising and falling under each enable
      - every case
 
+Formal proofs
+-------------
+
+``make formal`` runs two SymbiYosys harnesses of the unit from
+``formal/nlu``. Both drive gw_nlu_csr over APB from free inputs, with the
+push checker replaced by a free choice of delay, verdict and tag, and follow
+every accepted push in a ring. Each harness is also built as a Verilator
+simulation, in which the same properties run as concurrent assertions over
+random traffic with a reset every 5,000 cycles.
+
+The register block harness (``gw_nlu_csr``) hands every descriptor to an abstract sequencer that
+returns records in the order taken, with free causes. It proves that records
+come in push order, one per accepted descriptor, that every queue entry
+matches its push, and that PENDING plus RECORDS never exceeds eight.
+
+The drain harness (``gw_nlu_drain``) keeps the admission and completion units of gw_nlu_seq
+(gw_nlu_seq_admit and gw_nlu_seq_track). The walker, the progress and write
+units and gw_dma are replaced by free inputs: the completion of a held
+descriptor, SLVERR and DECERR reports of gw_dma and of the write unit that
+name a held descriptor, and the idle flags that end a drain. An abort is a
+write to ``CTRL.ABORT`` at any time. Besides the order checks above, the
+harness proves that every record has the cause that the specification gives
+in "Errors and abort". The first row below that applies to a descriptor gives
+the cause of its record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Descriptor
+     - Cause of its record
+   * - Behind a record with SLVERR or DECERR, in the same drain
+     - CANCELLED
+   * - With an error first reported before any abort took effect
+     - the cause of that error
+   * - With an error first reported after an abort took effect
+     - the cause of that error, or ABORTED
+   * - Pending when an abort took effect
+     - ABORTED when it had left the queue, CANCELLED when it had not
+   * - Any other, including one ahead of the failing descriptor of an error
+       drain
+     - OK, and only after its completion was reported
+
+The specification leaves three cases open, and the proof accepts these
+outcomes. A descriptor with SLVERR and DECERR reported in the same cycle can
+get either. The record written in the cycle after an abort takes effect can
+still be OK, because the sequencer released it before the abort arrived, which
+the architecture document allows (section "Sequencer"). When an error reported
+during an abort drain gives its descriptor the error cause, the descriptors
+behind it are CANCELLED, as in an abort that meets an error drain.
+
+The free inputs follow two rules of the units left out. An error is reported
+no later than the completion of its descriptor, since a descriptor completes
+only once every response is in. The write unit's report of a bad write
+response meets a gw_dma report for another descriptor only once its own
+descriptor has failed, because gw_dma reports every bad write response no
+later than the write unit does.
+
+Each scenario below has a cover task, which fails ``make formal`` when its
+scenario is not reached within the depth of the proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Task
+     - Depth
+     - Scenario reached within the depth
+   * - ``gw_nlu_csr`` ``order``
+     - 24 steps
+     - two descriptors pushed, handed over, completed and popped in order
+       (cover ``reach``, step 18)
+   * - ``gw_nlu_drain`` ``order``
+     - 22 steps
+     - an error drain with an OK record released during the drain ahead of
+       the failing descriptor (step 19), an error drain in which a running
+       descriptor behind the failing one is CANCELLED (step 18), both in
+       cover ``reach_error``, and an abort that ends two running
+       descriptors with ABORTED records (cover ``reach_abort``, step 21)
+
+22 steps is the least depth at which ``reach_abort`` is reached. In 22
+steps at most four descriptors are pushed and three records written, so the
+drain proof never fills or reuses the sequencer's four descriptor entries.
+Its Verilator run does both. That run takes 500,000 cycles and fails unless
+each cover scenario is reached. The proofs show that
+no record is skipped, repeated or out of order, but not that every descriptor
+eventually gets one. The covers show drains that end.
+
+No unbounded proof finished. On the drain harness PDR (``abc pdr``) was
+still undecided after 15 minutes, and k-induction without added invariants
+failed its induction step at 30 steps.
+
 Mutants
 -------
 

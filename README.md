@@ -269,7 +269,7 @@ AXI handshake stalled with probability 0.1):
 | Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
 | Outputs of every case within 1/2 + ε of the exact value | all | all | `make nlu-test` (checked when each case is generated) |
 | RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,215 of 3,230), 99.5% branches (870 of 874), 72 of 72 bins, 112 cases passed | `make nlu-coverage` |
-| In-order completion | proof | bounded proof, 24 steps | `make formal` (`formal/nlu`) |
+| In-order completion, and the causes of the records of error and abort drains | proof | bounded proofs, 24 steps for the order and 22 steps for the drains | `make formal` (`formal/nlu`) |
 | Mutants of the block's own table | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (21 minutes in `make ci`) | `make nlu-mutants` |
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 601.7 ps (37 cells, from the rows per command of the sequencer's pass cursor to the OUT lead of gw_nlu_seq_walk) | `make synth-nlu` |
 | Netlist: cells, area, RAM and register-file macros | none | 463,342 cells, 109,811 µm², 128 macros | `make synth-nlu` |
@@ -527,10 +527,18 @@ yet built, or a weakness found by review. Failing cases are also listed in
   now have a reset. The same case passes with every flop starting at zero
   (`make nlu-gate-test`), and the reset check from X passes
   (`make nlu-gate-reset`).
-- The nonlinear unit's in-order completion is proved to 24 steps only
-  (`make formal`, `formal/nlu`). PDR and k-induction with queue-entry
-  invariants did not finish within 10 to 25 minutes. The completion of an
-  abort or an error drain is not in the proof.
+- The nonlinear unit's in-order completion is proved to 24 steps only, and
+  the records of its error and abort drains to 22 steps (`make formal`,
+  `formal/nlu`). PDR and k-induction with queue-entry invariants did not
+  finish within 10 to 25 minutes on the order proof. On the drain proof PDR
+  was still undecided after 15 minutes, and k-induction without added
+  invariants failed its induction step at 30 steps. In 22 steps at most four
+  descriptors are pushed, so the drain proof never fills or reuses the
+  sequencer's four descriptor entries. Its Verilator run does both. The drain
+  proof keeps only the admission and completion units of gw_nlu_seq, and it
+  assumes that an error response is reported no later than the completion of
+  its descriptor. Both proofs check that no record is skipped, repeated or out
+  of order, but not that every descriptor eventually gets one.
 - The error bound of the nonlinear unit rests on enumeration for the tables
   and the reciprocal (`make nlu-bound` runs every table entry and every
   mantissa through the RTL), but the four product steps of the exponential

@@ -533,30 +533,44 @@ CANCELLED record. ``STATUS.DRAINING`` is set from the error until the last
 record of the drain is written, and pushes are refused while it is set.
 Where several descriptors get errors, the earliest in push order is the
 failing one, and a later descriptor that saw an error of its own is
-CANCELLED.
+CANCELLED. This holds as well when their responses arrive in the same cycle.
+A descriptor that gets both SLVERR and DECERR responses, in the same cycle
+or not, takes the cause of the one reported first, which depends on timing.
+Its record can therefore be either SLVERR or DECERR, and software must accept
+both.
 
 Writing ``CTRL.ABORT`` while any descriptor is pending issues no new burst,
 drains in the same way, and then ends every descriptor not yet completed:
 those that had left the queue with an ABORTED record and those still in it
 with a CANCELLED record. ``ERR_STATUS.ABORT`` is set when the write takes
 effect. An abort while nothing is pending, which includes a write in the cycle
-in which the last pending descriptor gets its record, does nothing. An abort
-that meets an error drain ends it as an abort drain, in which the failing
-descriptor keeps its error cause, the descriptors before it that had not
-completed are ABORTED and the descriptors after it are CANCELLED. An SLVERR
-or DECERR that arrives during an abort drain gives its descriptor either that
-cause or ABORTED, and software must treat both as a failure of that
-descriptor.
+in which the last pending descriptor gets its record, does nothing. The record
+written in the cycle after the write takes effect can still be OK, so a
+descriptor that completes as the abort is written gets either OK or ABORTED,
+and software must accept both. No later record of the drain is OK. When the
+OK record belongs to the last pending descriptor, the abort sets
+``ERR_STATUS.ABORT`` and writes no record.
+
+An abort that meets an error drain ends it as an abort drain, in which the
+failing descriptor keeps its error cause, the descriptors before it that had
+not completed are ABORTED and every descriptor after it is CANCELLED,
+including those that had left the queue. An SLVERR or DECERR that arrives
+during an abort drain gives its descriptor either that cause or ABORTED, and
+software must treat both as a failure of that descriptor. With that cause,
+the descriptor is the failing one and the drain ends as an abort that meets
+an error drain, so the descriptors after it are CANCELLED. With ABORTED, the
+drain ends as if the response had not arrived.
 
 Every record with the cause SLVERR, DECERR or ABORTED sets the matching bit
 of ``ERR_STATUS`` and ``IRQ_STATUS.ERROR``, so an abort that meets an error
-drain leaves two bits set. ``ERR_DESC`` and ``ERR_ADDR`` log the failing
-descriptor of an error drain, with the address of one of its failing bursts,
-even when descriptors ahead of it got ABORTED records. In a drain without a
-bus error they log the first ABORTED record, and when every record of the
-drain is CANCELLED they stay zero. They are written with the logged
-descriptor's record. They are final once ``STATUS.DRAINING`` has
-fallen.
+drain leaves two bits set. A CANCELLED record sets neither, even when its
+descriptor got an error response. ``ERR_DESC`` and ``ERR_ADDR`` log the
+failing descriptor of an error drain, with the address of one of its bursts
+whose response matches its cause, even when descriptors ahead of it got
+ABORTED records. In a drain without a bus error they log the first ABORTED
+record, and when the drain writes no ABORTED record they stay zero. They are
+written with the logged descriptor's record. They are final once
+``STATUS.DRAINING`` has fallen.
 
 Outputs already written by a descriptor that does not complete OK are
 unspecified, and so is its saturation count. A CANCELLED record has a

@@ -293,13 +293,12 @@ the cause of its record.
        drain
      - OK, and only after its completion was reported
 
-The specification leaves three cases open, and the proof accepts these
-outcomes. A descriptor with SLVERR and DECERR reported in the same cycle can
-get either. The record written in the cycle after an abort takes effect can
-still be OK, because the sequencer released it before the abort arrived, which
-the architecture document allows (section "Sequencer"). When an error reported
-during an abort drain gives its descriptor the error cause, the descriptors
-behind it are CANCELLED, as in an abort that meets an error drain.
+Three of these outcomes are the meeting points given in "Errors and abort".
+A descriptor with SLVERR and DECERR reported in the same cycle can get either.
+The record written in the cycle after an abort takes effect can still be OK.
+When an error reported during an abort drain gives its descriptor the error
+cause, the descriptors behind it are CANCELLED, as in an abort that meets an
+error drain.
 
 The free inputs follow two rules of the units left out. An error is reported
 no later than the completion of its descriptor, since a descriptor completes

@@ -21,7 +21,7 @@ module gw_nlu_table_flat
     input logic flush,
     // table writes
     input logic twrite_valid,
-    input logic twrite_tset,
+    input logic [TSET_W-1:0] twrite_tset,
     input logic [TABLE_IDX_W-1:0] twrite_index,
     input logic [ENTRY_W-1:0] twrite_entry,
     input logic [TABLE_SETS-1:0] twrite_set_ready,
@@ -30,7 +30,7 @@ module gw_nlu_table_flat
     input logic slot_ready,
     output logic [LAYER_W-1:0] slot_layer,
     output nlu_pass_e slot_pass,
-    output logic slot_tset,
+    output logic [TSET_W-1:0] slot_tset,
     output logic slot_sset,
     output logic slot_per_lane,
     output logic slot_group_start,
@@ -47,7 +47,7 @@ module gw_nlu_table_flat
     output logic [OUT_W-1:0] slot_zy,
     // lookups
     input logic lookup_valid,
-    input logic lookup_tset,
+    input logic [TSET_W-1:0] lookup_tset,
     input logic [NLU_LANES-1:0][TABLE_IDX_W-1:0] lookup_index,
     output logic [NLU_LANES-1:0][ENTRY_W-1:0] lookup_entry,
     output logic [TABLE_SETS-1:0] set_ready

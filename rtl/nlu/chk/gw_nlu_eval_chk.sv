@@ -12,7 +12,7 @@ module gw_nlu_eval_chk
     input logic done,
 
     input logic twrite_valid,
-    input logic twrite_tset,
+    input logic [TSET_W-1:0] twrite_tset,
     input logic [TABLE_IDX_W-1:0] twrite_index,
     input logic [TABLE_SETS-1:0] set_ready,
 
@@ -59,7 +59,7 @@ module gw_nlu_eval_chk
   logic sum_take;
   logic last_write;
   logic filling;
-  logic fill_tset;
+  logic [TSET_W-1:0] fill_tset;
   logic [TABLE_IDX_W-1:0] next_index;
 
   assign req_take   = req_valid && req_ready;
@@ -77,7 +77,7 @@ module gw_nlu_eval_chk
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       filling <= 1'b0;
-      fill_tset <= 1'b0;
+      fill_tset <= '0;
       next_index <= '0;
     end else begin
       if (req_take) begin

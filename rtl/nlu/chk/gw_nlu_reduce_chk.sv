@@ -12,7 +12,7 @@ module gw_nlu_reduce_chk
     input logic slot_valid,
     input logic slot_ready,
     input nlu_pass_e slot_pass,
-    input logic slot_tset,
+    input logic [TSET_W-1:0] slot_tset,
     input logic slot_sset,
     input logic [LAYER_W-1:0] slot_layer,
     input logic [TABLE_SETS-1:0] set_ready,

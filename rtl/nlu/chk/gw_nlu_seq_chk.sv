@@ -28,6 +28,7 @@ module gw_nlu_seq_chk
     input logic eval_ready,
     input nlu_table_req_t eval_req,
     input logic [LAYER_W-1:0] fill_layer,
+    input logic [NLU_PLANS-1:0] retired,
 
     // commands, of which only the fields under check are read
     input logic issue_fire,
@@ -223,6 +224,37 @@ module gw_nlu_seq_chk
   assert property (done_valid && done_cause == CAUSE_CANCELLED && held_at_abort[done_layer]
                    |-> error_recorded);
 
+  // table sets, each from its fill until its descriptor has retired every command
+  logic eval_take;
+  logic [TABLE_SETS-1:0] set_in_use;
+
+  assign eval_take = eval_valid && eval_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      set_in_use <= '0;
+    end else begin
+      for (int s = 0; s < TABLE_SETS; s++) begin
+        if (set_in_use[s] && retired[s]) begin
+          set_in_use[s] <= 1'b0;
+        end
+      end
+      if (eval_take) begin
+        set_in_use[eval_req.tset] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (eval_take |-> eval_req.tset == fill_layer[TSET_W-1:0]);
+  assert property (eval_take |-> !set_in_use[eval_req.tset]);
+  assert property (issue_fire |-> issue.cmd.tset == issue.cmd.layer[TSET_W-1:0]);
+  assert property (issue_fire |-> set_in_use[issue.cmd.tset]);
+
+  // an ABORTED or CANCELLED record frees its plan entry before the flush, while the set stays in use
+  for (genvar s = 0; s < TABLE_SETS; s++) begin : g_set_owner
+    assert property (!draining && set_in_use[s] |-> alloc[s]);
+  end
+
 endmodule
 
 bind gw_nlu_seq gw_nlu_seq_chk u_gw_nlu_seq_chk (
@@ -249,6 +281,7 @@ bind gw_nlu_seq gw_nlu_seq_chk u_gw_nlu_seq_chk (
     .eval_ready(eval.req_ready),
     .eval_req(eval.req),
     .fill_layer(u_progress.fill_layer),
+    .retired(u_progress.retired),
     .issue_fire(issue_fire),
     .issue(issue),
     .slot_take(slot_take),

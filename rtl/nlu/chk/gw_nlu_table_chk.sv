@@ -42,8 +42,11 @@ module gw_nlu_table_chk
     input logic slot_cmd_last,
 
     input logic twrite_valid,
-    input logic twrite_tset,
-    input logic [TABLE_SETS-1:0] set_ready
+    input logic [TSET_W-1:0] twrite_tset,
+    input logic [TABLE_SETS-1:0] set_ready,
+
+    input logic lookup_valid,
+    input logic [TSET_W-1:0] lookup_tset
 );
 
   default clocking cb @(posedge clk);
@@ -120,6 +123,9 @@ module gw_nlu_table_chk
       twrite_tset
   ))));
 
+  // no lookup of a set while it is written
+  assert property (lookup_valid |-> !(twrite_valid && twrite_tset == lookup_tset));
+
 endmodule
 
 bind gw_nlu_table gw_nlu_table_chk u_gw_nlu_table_chk (
@@ -157,5 +163,7 @@ bind gw_nlu_table gw_nlu_table_chk u_gw_nlu_table_chk (
     .slot_cmd_last(slot.cmd_last),
     .twrite_valid(twrite.valid),
     .twrite_tset(twrite.tset),
-    .set_ready(twrite.set_ready)
+    .set_ready(twrite.set_ready),
+    .lookup_valid(slot.lookup_valid),
+    .lookup_tset(slot.lookup_tset)
 );

@@ -49,7 +49,7 @@ module gw_nlu_eval
   logic [OUT_W-1:0] zy;
   logic [SCALE_M_W-1:0] m;
   logic [SHIFT_W-1:0] shift;
-  logic tset;
+  logic [TSET_W-1:0] tset;
 
   // argument stages
   logic [OFFSET_W-1:0] diff;

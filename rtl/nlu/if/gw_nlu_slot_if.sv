@@ -7,7 +7,7 @@ interface gw_nlu_slot_if;
   logic ready;
   logic [LAYER_W-1:0] layer;
   nlu_pass_e pass;
-  logic tset;
+  logic [TSET_W-1:0] tset;
   logic sset;
   logic per_lane;
   logic group_start;
@@ -25,7 +25,7 @@ interface gw_nlu_slot_if;
 
   // table read ports, one per lane, entry one cycle after the index
   logic lookup_valid;
-  logic lookup_tset;
+  logic [TSET_W-1:0] lookup_tset;
   logic [NLU_LANES-1:0][TABLE_IDX_W-1:0] lookup_index;
   logic [NLU_LANES-1:0][ENTRY_W-1:0] lookup_entry;
   logic [TABLE_SETS-1:0] set_ready;

@@ -4,7 +4,7 @@ interface gw_nlu_twrite_if;
 
   // entry writes of a table fill
   logic valid;
-  logic tset;
+  logic [TSET_W-1:0] tset;
   logic [TABLE_IDX_W-1:0] index;
   logic [ENTRY_W-1:0] entry;
 

@@ -17,7 +17,8 @@ package gw_nlu_pkg;
   // function table
   localparam int TABLE_ENTRIES = 256;
   localparam int TABLE_IDX_W = 8;
-  localparam int TABLE_SETS = 2;
+  localparam int TABLE_SETS = 4;
+  localparam int TSET_W = $clog2(TABLE_SETS);
 
   // exponential: argument u in 5.31 fixed point, factors and products in 0.40, result in 0.36
   localparam int U_INT_W = 5;
@@ -118,14 +119,14 @@ package gw_nlu_pkg;
     logic [OUT_W-1:0] zy;
     logic [SCALE_M_W-1:0] m;
     logic [SCALE_K_W-1:0] k;
-    logic tset;
+    logic [TSET_W-1:0] tset;
   } nlu_table_req_t;
 
   // datapath command, one per read request and in the same order
   typedef struct packed {
     logic [LAYER_W-1:0] layer;
     nlu_pass_e pass;
-    logic tset;
+    logic [TSET_W-1:0] tset;
     logic sset;
     logic per_lane;
     logic group_first;

@@ -19,7 +19,7 @@ module gw_nlu_reduce
   logic s0_reads_max;
   logic s0_start;
   logic [BANK_AW-1:0] s0_addr;
-  logic [TABLE_SETS-1:0] recip_done;
+  logic [VSLOT_SETS-1:0] recip_done;
   reduce_info_t s0_info;
 
   assign s0_squashed = ctl.squash[slot.layer];
@@ -180,6 +180,7 @@ module gw_nlu_reduce
       .clk(clk),
       .rst_n(rst_n),
       .flush(ctl.flush),
+      .squash(ctl.squash),
       .s1_valid(s1_valid),
       .s1_info(s1_info),
       .s1_code(s1_code),

@@ -6,6 +6,7 @@ module gw_nlu_reduce_lookup
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic [QUEUE_DEPTH-1:0] squash,
 
     // stage 1, with the slot maxima and reciprocals read
     input logic s1_valid,
@@ -17,7 +18,7 @@ module gw_nlu_reduce_lookup
 
     // table read ports
     output logic lookup_valid,
-    output logic lookup_tset,
+    output logic [TSET_W-1:0] lookup_tset,
     output logic [NLU_LANES-1:0][TABLE_IDX_W-1:0] lookup_index,
     input logic [NLU_LANES-1:0][ENTRY_W-1:0] lookup_entry,
 
@@ -83,7 +84,8 @@ module gw_nlu_reduce_lookup
     end
   end
 
-  assign lookup_valid = s2_valid && (s2_info.pass != PASS_MAX);
+  // beats of a squashed layer skip the read, since gw_nlu_out drops them
+  assign lookup_valid = s2_valid && (s2_info.pass != PASS_MAX) && !squash[s2_info.layer];
   assign lookup_tset  = s2_info.tset;
   assign lookup_index = s2_index;
 

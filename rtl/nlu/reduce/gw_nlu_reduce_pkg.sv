@@ -25,7 +25,7 @@ package gw_nlu_reduce_pkg;
   typedef struct packed {
     logic [LAYER_W-1:0] layer;
     nlu_pass_e pass;
-    logic tset;
+    logic [TSET_W-1:0] tset;
     logic sset;
     logic per_lane;
     logic group_last;

@@ -127,7 +127,7 @@ module gw_nlu_seq_cursor
 
     issue.cmd.layer = walk_layer;
     issue.cmd.pass = pass;
-    issue.cmd.tset = walk_layer[0];
+    issue.cmd.tset = walk_layer[TSET_W-1:0];
     issue.cmd.sset = sset;
     issue.cmd.per_lane = per_lane;
     issue.cmd.group_first = first;

@@ -170,19 +170,19 @@ module gw_nlu_seq_progress
     end
   end
 
-  // table fills in push order, a set refilled only once its last user has retired
+  // table fills in push order, into the set named by the low bits of the layer
   logic [LAYER_W-1:0] fill_layer;
   logic [NLU_PLAN_W-1:0] fill_plan;
-  logic fill_set;
-  logic [TABLE_SETS-1:0] set_held;
-  logic [TABLE_SETS-1:0][NLU_PLAN_W-1:0] set_plan;
+  logic [TSET_W-1:0] fill_set;
   logic fill_start;
   logic fill_take;
 
+  // The set of layer n was last read by layer n - 4, which held the same plan entry and left it
+  // only after every command had retired. The entry check therefore also frees the set.
   assign fill_plan = fill_layer[NLU_PLAN_W-1:0];
-  assign fill_set = fill_layer[0];
+  assign fill_set = fill_layer[TSET_W-1:0];
   assign fill_start = !fill_valid && alloc[fill_plan] && descs[fill_plan].layer == fill_layer
-      && !squash[fill_layer] && !set_held[fill_set];
+      && !squash[fill_layer];
   assign fill_take = fill_valid && fill_ready;
 
   // fills accepted and not yet written, so that a drain ends with the tables at rest
@@ -206,15 +206,11 @@ module gw_nlu_seq_progress
       fill_valid <= 1'b0;
       fill_req <= '0;
       filled <= '0;
-      set_held <= '0;
-      set_plan <= '0;
     end else if (flush) begin
       fill_layer <= next_layer;
       fill_valid <= 1'b0;
       fill_req <= '0;
       filled <= '0;
-      set_held <= '0;
-      set_plan <= '0;
     end else begin
       if (fill_start) begin
         fill_valid <= 1'b1;
@@ -228,12 +224,6 @@ module gw_nlu_seq_progress
         fill_req.tset <= fill_set;
       end
 
-      for (int s = 0; s < TABLE_SETS; s++) begin
-        if (set_held[s] && retired[set_plan[s]]) begin
-          set_held[s] <= 1'b0;
-        end
-      end
-
       if (alloc_valid) begin
         filled[alloc_plan] <= 1'b0;
       end
@@ -242,8 +232,6 @@ module gw_nlu_seq_progress
         fill_valid <= 1'b0;
         fill_layer <= fill_layer + 1'b1;
         filled[fill_plan] <= 1'b1;
-        set_held[fill_set] <= 1'b1;
-        set_plan[fill_set] <= fill_plan;
       end
     end
   end

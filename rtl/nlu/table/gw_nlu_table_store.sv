@@ -7,14 +7,14 @@ module gw_nlu_table_store
     gw_nlu_twrite_if.store twrite,
 
     input logic lookup_valid,
-    input logic lookup_tset,
+    input logic [TSET_W-1:0] lookup_tset,
     input logic [NLU_LANES-1:0][TABLE_IDX_W-1:0] lookup_index,
     output logic [NLU_LANES-1:0][ENTRY_W-1:0] lookup_entry
 );
 
   localparam int DEPTH = TABLE_SETS * TABLE_ENTRIES;
 
-  // one copy per lane, both sets in each
+  // one copy per lane, every set in each
   for (genvar lane = 0; lane < NLU_LANES; lane++) begin : g_lane
     gw_ram_rf #(
         .DEPTH(DEPTH),

@@ -90,6 +90,8 @@ module tb_nlu_seq;
     longint last_rd_data = 0;
     longint first_r_beat = -1;
     longint last_wr_done = 0;
+    longint fill_at = -1;
+    longint last_retire_at = -1;
     int cmds;
     int retired;
     int sat;

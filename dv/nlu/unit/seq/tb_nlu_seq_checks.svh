@@ -21,6 +21,10 @@
       return;
     end
     item.filled = 1;
+    item.fill_at = now;
+    if (eval.req.tset != item.d.layer[TSET_W-1:0]) begin
+      fail($sformatf("layer %0d filled into set %0d", item.layer, eval.req.tset));
+    end
     if (eval.req.func != item.d.func || eval.req.m != item.d.m || eval.req.k != item.d.k
         || eval.req.q != item.d.q || eval.req.zx != item.d.zx || eval.req.zy != item.d.zy
         || eval.req.out16 != item.d.out16) begin
@@ -58,7 +62,11 @@
     if (c.out16 != item.d.out16 || (c.pass == PASS_OUT && (c.q != item.d.q || c.zy != item.d.zy))) begin
       fail("output format of a command");
     end
-    if (c.tset != item.d.layer[0]) fail("table set of a command");
+    if (c.tset != item.d.layer[TSET_W-1:0]) fail("table set of a command");
+    if (set_owner[c.tset] != item) begin
+      fail($sformatf("layer %0d reads set %0d, last filled for layer %0d", item.layer, c.tset,
+                     set_owner[c.tset] == null ? -1 : set_owner[c.tset].layer));
+    end
     if ((c.pass == PASS_ELEM || c.pass == PASS_OUT)
         && int'(c.rows) * ((int'(c.row_bytes) * b + 31) / 32) > OSLOT_WORDS) begin
       fail($sformatf("command of %0d rows of %0d bytes overflows a slot", c.rows, c.row_bytes));

@@ -264,6 +264,7 @@
         retire.saturated <= SAT_COUNT_W'(rt.sat);
         if (!dma_ctl.squash[rt.layer] && by_layer[rt.layer] != null) begin
           by_layer[rt.layer].retired++;
+          by_layer[rt.layer].last_retire_at = now;
           by_layer[rt.layer].sat += rt.sat;
           if (rt.has_slot) slot_retired[rt.oslot] = 1'b1;
         end

@@ -240,6 +240,41 @@
     if (gap > 64) fail("read channel idle between independent descriptors");
   endtask
 
+  // long, 1x1x1, long: the third fill goes into its own set while the first still runs
+  task automatic test_fill_ahead();
+    longint idle;
+    push(place(FUNC_SIGMOID, 64, 56, 56, 0, 0, 0));
+    push(place(FUNC_SIGMOID, 1, 1, 1, 0, 0, 0));
+    push(place(FUNC_SIGMOID, 64, 56, 56, 0, 0, 0));
+    wait_records(pushed.size());
+    $display("perf fill ahead: third fill at %0d, last retirement of the first at %0d",
+             pushed[2].fill_at, pushed[0].last_retire_at);
+    if (pushed[2].fill_at < 0 || pushed[2].fill_at >= pushed[0].last_retire_at) begin
+      fail("third table fill waited for the first descriptor to retire");
+    end
+    idle = pushed[2].first_r_beat - pushed[1].last_rd_data - 1;
+    $display("perf fill ahead: read idle before the third descriptor %0d cycles", idle);
+    if (idle > 64) fail("read channel idle before the third descriptor");
+  endtask
+
+  // L S S L L S S L, each with its own scale, so that a command on another layer's set shows
+  task automatic test_own_tables();
+    for (int i = 0; i < 8; i++) begin
+      nlu_desc_t d;
+      if (i % 4 == 0 || i % 4 == 3) d = place(FUNC_SIGMOID, 64, 56, 56, 0, 0, 0);
+      else d = place(FUNC_SIGMOID, 1, 1, 1, 0, 0, 0);
+      d.m = 16'(1000 * (i + 1));
+      d.k = 5'(8);
+      push(d);
+    end
+    wait_records(pushed.size());
+    foreach (pushed[i]) begin
+      if (!pushed[i].filled || pushed[i].cmds == 0) begin
+        fail($sformatf("layer %0d ran without its own fill", pushed[i].layer));
+      end
+    end
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("seed=%d", seed));
@@ -259,6 +294,8 @@
       "perf": test_perf();
       "perf_wide": test_perf_wide();
       "b2b": test_b2b();
+      "fill_ahead": test_fill_ahead();
+      "own_tables": test_own_tables();
       default: fail($sformatf("no test %s", test));
     endcase
     if (!desc.idle) fail("sequencer not idle at the end");

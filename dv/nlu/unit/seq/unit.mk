@@ -1,7 +1,7 @@
 ROOT ?= $(abspath .)
 
 NLU_SEQ_BUILD := $(ROOT)/build/nlu/seq
-NLU_SEQ_RUNS ?= walk:1 walk:2 walk:3 shapes:1 chain:1 chain:2 error:1 error:2 abort:1 abort:2 error_abort:1 error_abort:2 write_error:1 write_error:2 perf:1 b2b:1 perf_wide:1
+NLU_SEQ_RUNS ?= walk:1 walk:2 walk:3 shapes:1 chain:1 chain:2 error:1 error:2 abort:1 abort:2 error_abort:1 error_abort:2 write_error:1 write_error:2 perf:1 b2b:1 perf_wide:1 fill_ahead:1 fill_ahead:2 own_tables:1 own_tables:2
 
 NLU_SEQ_SOURCES := \
 	-F $(ROOT)/rtl/pkg/pkg.f \

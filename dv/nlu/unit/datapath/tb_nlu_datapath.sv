@@ -25,7 +25,7 @@ module tb_nlu_datapath;
     int index;
     logic [LAYER_W-1:0] layer;
     bit softmax;
-    bit tset;
+    logic [TSET_W-1:0] tset;
     longint entries[TABLE_ENTRIES];
     Command cmds[$];
     int beats_expected;
@@ -190,7 +190,7 @@ module tb_nlu_datapath;
     d.index = descs.size();
     d.layer = LAYER_W'(d.index);
     d.softmax = softmax;
-    d.tset = 1'(d.index);
+    d.tset = TSET_W'(d.index);
     foreach (d.entries[i]) begin
       d.entries[i] = from_model ? longint'(model_tables[pick*TABLE_ENTRIES+i]) : random_entry();
     end
@@ -639,6 +639,7 @@ module tb_nlu_datapath;
         end
       end
       if (fill.valid && !fill.ready) coverage["fill_backpressure"]++;
+      if (slot_bus.lookup_valid) coverage[$sformatf("lookup_set%0d", slot_bus.lookup_tset)]++;
       if (|sum_hit_ahead) coverage["sum_hit_next"]++;
       if (u_reduce.s1_valid && u_reduce.s1_info.pass == PASS_MAX &&
           (|(u_reduce.max_write_en & {NLU_LANES{u_reduce.max_write_addr == u_reduce.s1_addr}}))) begin
@@ -755,6 +756,10 @@ module tb_nlu_datapath;
 
   initial begin
     string required[] = '{
+        "lookup_set0",
+        "lookup_set1",
+        "lookup_set2",
+        "lookup_set3",
         "softmax_per_lane",
         "softmax_per_row",
         "hold_recip",
@@ -788,7 +793,7 @@ module tb_nlu_datapath;
     fill.layer = '0;
     fill.err = 1'b0;
     twrite.valid = 1'b0;
-    twrite.tset = 1'b0;
+    twrite.tset = '0;
     twrite.index = '0;
     twrite.entry = '0;
     set_ready_bits = '0;

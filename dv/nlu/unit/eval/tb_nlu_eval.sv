@@ -387,7 +387,7 @@ module tb_nlu_eval;
       req.zy = OUT_W'(f[4]);
       req.m = SCALE_M_W'(f[5]);
       req.k = SCALE_K_W'(f[6]);
-      req.tset = fill_reqs.size() % 2;
+      req.tset = TSET_W'(fill_reqs.size() % TABLE_SETS);
       pending.push_back(fill_reqs.size());
       fill_reqs.push_back(req);
     end

@@ -685,10 +685,11 @@ class gw_nlu_tb_directed;
         for (int i = 0; i < 4; i++)
           expect_ok(make_desc(out16 ? i % 2 : (func + i) % 4, 1'(out16), 56, 56, 16, layout));
       end
-      // a one-element descriptor between two long ones
-      "short_between": begin
+      // one, two or three one-element descriptors between two long ones
+      "short_between", "two_short_between", "three_short_between": begin
+        int shorts = (kind == "short_between") ? 1 : (kind == "two_short_between") ? 2 : 3;
         expect_ok(make_desc(FUNC_SIGMOID, 0, 56, 56, 64, layout));
-        expect_ok(make_desc(FUNC_SIGMOID, 0, 1, 1, 1, layout));
+        for (int i = 0; i < shorts; i++) expect_ok(make_desc(FUNC_SIGMOID, 0, 1, 1, 1, layout));
         expect_ok(make_desc(FUNC_SIGMOID, 0, 56, 56, 64, layout));
       end
       default: expect_ok(make_desc(func, 1'(out16), 56, 56, 64, layout));
@@ -701,10 +702,9 @@ class gw_nlu_tb_directed;
     case (kind)
       "dependent": env.perf.report_dependent(0, 1, env.plan.rd_latency_min + env.plan.wr_latency_min);
       "back_to_back": for (int i = 0; i + 1 < descs.size(); i++) env.perf.report_idle(i, i + 1);
-      "short_between": begin
-        env.perf.report_idle(0, 1);
-        env.perf.report_idle(1, 2);
-        env.perf.report_gap(0, 2, 0);
+      "short_between", "two_short_between", "three_short_between": begin
+        for (int i = 0; i + 1 < descs.size(); i++) env.perf.report_idle(i, i + 1);
+        env.perf.report_gap(0, descs.size() - 1, 0);
       end
       default: env.perf.report_rate(0);
     endcase

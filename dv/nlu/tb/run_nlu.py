@@ -38,7 +38,7 @@ DRAWN = Path(__file__).resolve().parents[1] / "tests" / "cases" / "drawn"
 
 
 def perf_cases():
-    """Every function in both layouts, back-to-back runs, a short middle run, a dependent pair."""
+    """Every function in both layouts, back-to-back runs, short middle runs, a dependent pair."""
     cases = []
     for layout, layout_code in LAYOUTS.items():
         for function, code in FUNCTIONS.items():
@@ -51,8 +51,9 @@ def perf_cases():
                        ["+perf=back_to_back", "+perf_out16=0", f"+perf_layout={layout_code}"]))
         cases.append((f"nlu_perf_back_to_back_write_{layout}",
                        ["+perf=back_to_back", "+perf_out16=1", f"+perf_layout={layout_code}"]))
-        cases.append((f"nlu_perf_short_between_{layout}",
-                       ["+perf=short_between", f"+perf_layout={layout_code}"]))
+        for shorts in ("", "two_", "three_"):
+            cases.append((f"nlu_perf_{shorts}short_between_{layout}",
+                           [f"+perf={shorts}short_between", f"+perf_layout={layout_code}"]))
     cases.append(("nlu_perf_dependent", ["+perf=dependent", "+perf_layout=0"]))
     return [
         runner.Case(name=name, seed=runner.name_seed(name), directed="nlu_perf", perf=True,

@@ -249,12 +249,13 @@ Nonlinear unit
 --------------
 
 Rows N1 to N5 come from the review of the nonlinear unit's plan before its
-design, rows N6 to N14 from the review of its flow-control rules as built
-(the input stream, the output slots, the pass order, squash and flush, and
-the error outcomes), and rows N15 to N19 from the review of the change that
-runs a group's OUT pass beside the next group's SUM pass. Their tests are case files in ``dv/nlu/tests/cases`` run by
-``make nlu-test``, the ``nlu_perf_*`` cases of ``make nlu-perf``, and the
-stage checks of ``make nlu-bound``.
+design, rows N6 to N14 from the review of its flow-control rules as built (the
+input stream, the output slots, the pass order, squash and flush, and the
+error outcomes), rows N15 to N19 from the review of the change that runs a
+group's OUT pass beside the next group's SUM pass, and rows N20 to N23 from
+the review of the plan for more table sets. Their tests are case files in
+``dv/nlu/tests/cases`` run by ``make nlu-test``, the ``nlu_perf_*`` cases of
+``make nlu-perf``, and the stage checks of ``make nlu-bound``.
 
 .. list-table::
    :header-rows: 1
@@ -375,14 +376,24 @@ stage checks of ``make nlu-bound``.
        with the descriptor ahead ABORTED.
    * - N12
      - A short descriptor between two long ones (56×56×64 SIGMOID, 1×1×1,
-       56×56×64 SIGMOID): the third waits for the first to retire every
-       command before its table fill starts, so the read channel idles about
-       300 cycles against the 64-cycle gap goal.
+       56×56×64 SIGMOID): the first and the third shared a table set, so
+       the third's fill started only after the first had retired every
+       command. In the planar case the span from the short descriptor's last
+       read beat (cycle 14,440) to the end of the third's fill (14,755) was
+       315 cycles: 16 to the retirement, 3 of hand-off and the 296-cycle
+       fill. The read channel was idle for about 306 of them, the span less
+       the beats that arrived before the hold stage backed up. The gap that
+       the perf case measures to the third's first read beat was 181 cycles
+       (246 row-interleaved).
      - medium
-     - Not fixed. A third table set, or a gap goal stated for such runs, is
-       the proposed fix. Listed in the known issues.
+     - Fixed. Four table sets, chosen by the low two bits of the layer
+       number, so the third's fill is accepted while the first still runs.
      - ``nlu_perf_short_between_planar`` and ``_rows`` (``make nlu-perf``),
-       known failures at 181 and 246 idle read cycles.
+       0 idle read cycles in both layouts, and the sequencer unit test
+       ``fill_ahead`` (``make unit-nlu-seq``), which requires the third fill
+       before the first descriptor's last retirement. The 315 and 306 cycle
+       figures were taken before the fix with a cycle observer bound into
+       gw_nlu_top in ``nlu_perf_short_between_planar``, which is not kept.
    * - N13
      - At 16-bit output a softmax group sized by input bytes can need more
        output slots than intended (a 1,025-byte plane takes two OUT commands
@@ -449,3 +460,56 @@ stage checks of ``make nlu-bound``.
        its passes, bytes are rows times row bytes at issue, and the SUM
        command waits behind the OUT command.
      - The sequencer unit testbench's order model (``make unit-nlu-seq``).
+   * - N20
+     - L0 S1 S2 L3 L4 S5 S6 L7 (L a 56×56×64 SIGMOID, S a 1×1×1 one, each
+       with its own scale) under the plan's three sets, rotated in fill order
+       and recorded per plan entry at the fill handshake: D7 holds plan entry
+       3, whose recorded set is still D3's 0, and when D7's handshake meets
+       its walk start its commands carry that set and read D6's table.
+     - high
+     - Fixed by the set choice. With four sets the set is the low two bits of
+       the layer number, which the command already carries, so there is no
+       per-entry set register to go stale. The sequencer checker asserts
+       ``tset`` equal to those bits at every fill and command.
+     - The sequencer unit test ``own_tables`` (``make unit-nlu-seq``), which
+       runs that sequence and requires every command to name the set last
+       filled for its own descriptor, and ``table_sets`` (``make nlu-test``),
+       the same order at top level with every output compared with the
+       model.
+   * - N21
+     - Three sets still miss long, short, short, long by about 300 cycles,
+       because the fourth refills the first one's set. Long, three short and
+       long misses with any number of sets, because the fifth descriptor
+       needs the plan entry that the first holds until its record.
+     - medium
+     - Four sets fix long, short, short, long. The case with three short
+       descriptors is not fixed, since it would need more plan entries as
+       well as more sets. Listed in the known issues.
+     - ``nlu_perf_two_short_between_planar`` and ``_rows`` (``make
+       nlu-perf``), 0 idle read cycles, and
+       ``nlu_perf_three_short_between_planar`` and ``_rows``, known failures
+       at 518 and 725 idle read cycles before the fifth descriptor.
+   * - N22
+     - The planned checker properties fire falsely around a squash. A beat
+       that has passed the hold stage still reads its table set after its
+       layer is squashed, so a property that forbids a lookup of the set
+       being written could fire during a drain. An ABORTED record frees a
+       plan entry before the flush, so a property that the owner of a set
+       in use holds its plan entry fails until the flush.
+     - low
+     - gw_nlu_reduce makes no table read for a beat whose layer is squashed,
+       which gw_nlu_out drops in any case, so the table checker's rule that
+       no lookup meets a write of the same set holds in every cycle. The
+       sequencer checker's owner property is off while the unit drains.
+     - The table and sequencer checkers in every run, among them the squash
+       phase of ``make unit-nlu-datapath``, the abort and error runs of
+       ``make unit-nlu-seq`` and the abort cases of ``make nlu-test``.
+   * - N23
+     - The plan's runs left out ``make lint`` and ``make elab``, and the
+       wider read select after the table macros was neither sized nor timed.
+     - low
+     - ``make lint`` and ``make elab`` are run on the change. The select is
+       sized in the architecture (section "Stores"): 8-to-1 over the macro
+       rows of each of the 16 copies, 37 bits each. It is not timed, because
+       ``make synth-nlu`` was not run on this change.
+     - ``make lint`` and ``make elab``. No synthesis.

@@ -50,7 +50,7 @@ Units
      - Exponential, reciprocal and ratio pipelines. Fills a table set at one
        entry per cycle and returns the reciprocals of softmax sums.
    * - gw_nlu_table
-     - Splits input words into beats under the command stream, and holds two
+     - Splits input words into beats under the command stream, and holds four
        table sets with a read port per lane.
    * - gw_nlu_reduce
      - Vector slots with the running maximum and the exact sum, in two sets
@@ -126,7 +126,7 @@ row, so lane j of the k-th beat of a row holds row byte 16·k + j, and
      - ELEM (sigmoid or tanh lookup and output), MAX, SUM or OUT (softmax
        output).
    * - ``tset``
-     - Table set of the descriptor.
+     - Table set of the descriptor, the low two bits of its layer number.
    * - ``sset``
      - Slot set of the group (MAX, SUM and OUT).
    * - ``per_lane``
@@ -201,12 +201,12 @@ is written.
 Table fill (``gw_nlu_eval_if``, ``gw_nlu_twrite_if``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-gw_nlu_seq requests one table fill per descriptor into the set that the
-descriptor will use, and only once every command of the set's previous
-descriptor has retired. The set's ``set_ready`` falls when the request is
-accepted and rises when the last of its 256 entries is written. The index is
-the input code x (its eight bits as written) for SIGMOID and TANH and the
-distance d for softmax.
+gw_nlu_seq requests one table fill per descriptor into the set given by the
+low two bits of its layer number (``tset``). The set's previous user is the
+descriptor four layers earlier, whose commands have all retired by then. The
+set's ``set_ready`` falls when the request is accepted and rises when the last
+of its 256 entries is written. The index is the input code x (its eight bits
+as written) for SIGMOID and TANH and the distance d for softmax.
 
 Beats and lookups (``gw_nlu_slot_if``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -218,6 +218,8 @@ and one slot number: the slot of lane 0 for per-lane commands and the row
 slot otherwise. ``group_start`` marks the first beat of a MAX command with
 ``group_first``. gw_nlu_reduce lowers ``ready`` only for a beat that waits for
 its table set or its reciprocals, and never for a beat of a squashed layer.
+A beat whose layer is squashed after it has left the hold stage makes no
+table read, because gw_nlu_out drops it anyway.
 
 The same interface carries the table lookup. gw_nlu_reduce drives one index
 per lane and the table set, and gw_nlu_table returns the entries in the next
@@ -413,7 +415,7 @@ and no correction step is needed.
 Fills run one at a time. ``req_ready`` is high while no fill is under way.
 The cycle after the request handshake, ``set_ready`` of the requested set is
 low, and the cycle after the write of entry 255, ``done`` pulses, the set's
-``set_ready`` rises and ``req_ready`` returns. Both ``set_ready`` bits are
+``set_ready`` rises and ``req_ready`` returns. Every ``set_ready`` bit is
 low after reset and after ``flush``, and a flush abandons the fill under way
 and every reciprocal in flight.
 
@@ -443,11 +445,18 @@ hazards, so its reads follow the current ones without a gap. A descriptor
 has started once gw_nlu_seq has taken it from the queue, and ``REC_CYCLES``
 counts from that cycle.
 
-Descriptor n uses table set n mod 2. Its fill is requested once the previous
-user of that set has retired every command, and none of its commands is
-issued before the fill request is accepted. Softmax groups alternate slot
-sets across descriptors as well as within one, so the first group of a
-descriptor takes the set after the last group of the previous one.
+Descriptor n uses table set n mod 4, which is also the number of its plan
+entry. The previous user of that set is descriptor n − 4, which released the
+same plan entry only after its record, and so after every one of its commands
+had retired. The fill of a descriptor is therefore requested as soon as it
+holds its plan entry, in push order and one at a time, and none of its
+commands is issued before the fill request is accepted. While one long
+descriptor runs, the fills of the next three are accepted as the evaluator
+becomes free, so short descriptors between long ones cost no fill time. A
+fifth descriptor waits for the first one's record to get its plan entry, and
+its fill starts only then. Softmax groups alternate slot sets across
+descriptors as well as within one, so the first group of a descriptor takes
+the set after the last group of the previous one.
 
 A walk is a nest of up to two dimensions over runs of bytes that are
 contiguous in both tensors. The inner dimension is the one with the smaller
@@ -565,9 +574,11 @@ During an error drain the descriptors before the failing one keep getting
 their OK records as they complete, and the drain ends only once the failing
 descriptor is the oldest held and gw_dma and the sequencer have been idle for
 a few cycles. ``flush`` is pulsed after the last record. Besides the datapath
-it returns the sequencer's own state to reset: the output slot map, the table
-set owners, the pending write requests, the retirement counts and the walk,
-so that no slot or set held by a squashed command stays taken.
+it returns the sequencer's own state to reset: the output slot map, the fill
+position, the pending write requests, the retirement counts and the walk,
+so that no slot held by a squashed command stays taken. A plan entry freed
+by an ABORTED or CANCELLED record before the flush takes no new descriptor
+until after it, so its table set is not refilled before the flush.
 
 Output unit
 -----------
@@ -625,10 +636,10 @@ Stores
      - Size
      - Implementation
    * - Table sets
-     - 2 × 256 entries × 37 bits, 16 read ports
-     - One 1R1W register file per lane, each holding both sets, because
-       sixteen 256-way read multiplexers of 37 bits in flops would cost more
-       than the copies.
+     - 4 × 256 entries × 37 bits, 16 read ports
+     - One 1R1W register file per lane, each holding all four sets, because
+       sixteen 1,024-way read multiplexers of 37 bits in flops would cost
+       more than the copies.
    * - Slot maxima
      - 2 × 512 × 8 bits
      - Flops, in 16 banks of 64 with slot j in bank j mod 16. A bank of
@@ -657,6 +668,17 @@ the adder tree, and the reciprocal results. Register files are instances of
 the word written in the same cycle returns the old word, and the datapath
 forwards around it. With ``GW_ASAP7_MACROS`` defined, arrays of at least
 1,024 bits map onto the ``fakeregfile_128x64``, ``fakeregfile_64x64`` or
-``fakeregfile_32x46`` macro that covers them in the least area: four
+``fakeregfile_32x46`` macro that covers them in the least area: eight
 128 × 64 macros per table copy, one 64 × 64 per sum bank and two 32 × 46 per
 reciprocal bank. Smaller arrays stay in flops.
+
+A table copy of 1,024 words of 37 bits stays on ``fakeregfile_128x64`` (eight
+macros, against 16 of 64 × 64 or 32 of 32 × 46). The 16 copies take 128
+macros, twice the 64 of two sets, which adds 64 × 275.188 µm² = 17,612 µm² of
+macro area. That is 16% of the 109,811 µm² that ``make synth-nlu`` reported
+for two sets on a82a0b1. The block then has 176 register files and 192 macros
+in all. The read data of a copy passes an 8-to-1 select of macro rows, steered
+by the row bits of the read address as registered with the read, where two
+sets needed a 4-to-1 select. That is 16 selects of 37 bits after the macros'
+clock-to-output. ``make synth-nlu`` was not run on this change, so neither the
+area nor the timing of the wider select has been measured.

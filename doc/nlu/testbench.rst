@@ -509,6 +509,12 @@ lines. The perf monitor assigns every beat to a descriptor by its address.
        ``gap_1_2``), and from the first to the third (``gap_0_2``, printed
        only)
      - At most 64 for each pair
+   * - ``nlu_perf_two_short_between_LAYOUT``,
+       ``nlu_perf_three_short_between_LAYOUT``, the same with two or three
+       1x1x1 SIGMOID descriptors between the long ones
+     - Idle cycles of the read channel between each pair (``gap_I_J``), and
+       from the first to the last (printed only)
+     - At most 64 for each pair
    * - ``nlu_perf_dependent``, a 56x56x16 descriptor that reads the output of
        the one before
      - Idle cycles of the read channel between them (``gap_0_1``), and the
@@ -681,8 +687,8 @@ jobs. The engine's plusargs apply, and these are added:
    * - Plusarg
      - Meaning
    * - ``+perf=KIND``
-     - ``rate``, ``back_to_back``, ``short_between`` or ``dependent``, for
-       ``+test=nlu_perf``.
+     - ``rate``, ``back_to_back``, ``short_between``, ``two_short_between``,
+       ``three_short_between`` or ``dependent``, for ``+test=nlu_perf``.
    * - ``+perf_func=N``, ``+perf_out16=N``, ``+perf_layout=N``
      - Function code, 16-bit output, and layout (0 planar, 1 rows) of a perf
        case.

@@ -169,14 +169,36 @@ Review findings
      - ``nlu_perf_short_between_planar`` and ``..._rows`` (``make
        nlu-perf``) hold the read channel's idle cycles between each pair of
        56×56×64 SIGMOID, 1×1×1 SIGMOID and 56×56×64 SIGMOID to the
-       specification's 64 cycles. Both miss the goal and are listed in
-       ``dv/known_failures.txt``.
+       specification's 64 cycles. The sequencer unit test ``fill_ahead``
+       (``make unit-nlu-seq``) requires the third descriptor's fill to be
+       accepted before the first descriptor's last retirement.
    * - N14
      - ``ERR_DESC`` after an abort that meets an error drain
      - ``dir_nlu_abort_error_s1`` to ``_s6`` write the abort while
        ``STATUS.DRAINING`` is set after a read error and require the failing
        descriptor in ``ERR_DESC`` once it falls. The cycles before are not
        checked, because the specification leaves them open.
+   * - N20
+     - Each descriptor reads its own table set
+     - The sequencer unit test ``own_tables`` runs L0 S1 S2 L3 L4 S5 S6 L7
+       (L a 56×56×64 SIGMOID, S a 1×1×1 one, each with its own scale) and
+       requires every command to name the set last filled for its own
+       descriptor. ``table_sets`` (``make nlu-test``) runs the same order at
+       top level and compares every output with the model. The datapath and
+       evaluator unit tests use all four sets.
+   * - N21
+     - Several short descriptors between long ones
+     - ``nlu_perf_two_short_between_planar`` and ``..._rows`` hold each gap
+       of long, short, short, long to 64 cycles.
+       ``nlu_perf_three_short_between_planar`` and ``..._rows`` do the same
+       for long, three short and long, which the four plan entries cannot
+       meet, and are listed in ``dv/known_failures.txt``.
+   * - N22
+     - Checkers around a squash
+     - The table checker's rule that no lookup meets a write of its set, and
+       the sequencer checker's set rules, run in every unit and top-level
+       run, including the squash phase of ``unit-nlu-datapath`` and the abort
+       and error runs of ``unit-nlu-seq`` and ``make nlu-test``.
 
 Cover points
 ------------
@@ -335,8 +357,8 @@ rows are listed in ``dv/nlu/mutants/waived.txt``.
      - Neither reset nor flush clears the open-command, open-write and walked
        counters of ``gw_nlu_seq_progress``. They are stale only while their
        plan is free, and the allocation that sets the plan's ``alloc`` bit
-       clears them in the same cycle. Completion is gated by ``alloc``, and a
-       table set is held only for a plan allocated after the last flush.
+       clears them in the same cycle. Completion is gated by ``alloc``, and so
+       is the table fill of a plan.
    * - N19
      - waived
      - ``word_high`` of ``gw_nlu_table`` is set instead of cleared when a

@@ -222,9 +222,9 @@ specification is `doc/nlu/interface.rst` and its design
   output with Q from 0 to 15 fraction bits, 16-bit zero point, round half away
   from zero, saturation and its count.
 - A descriptor's 256-entry table (finished codes for sigmoid and tanh, the
-  exponentials e^−s·d for softmax) is filled at one entry per cycle while the
-  previous descriptor streams, and 16 lanes look up one 16-byte beat per
-  cycle. The exponential is a product of five constant-table factors joined
+  exponentials e^−s·d for softmax) is filled at one entry per cycle, into one
+  of four table sets, while earlier descriptors stream, and 16 lanes look up
+  one 16-byte beat per cycle. The exponential is a product of five constant-table factors joined
   by multiplies that each round once.
 - Every unsaturated output lies within 1/2 + ε of the exact value, with ε at
   most 0.0039 LSB for sigmoid and tanh and 0.102 LSB for softmax over 262,144
@@ -264,7 +264,9 @@ AXI handshake stalled with probability 0.1):
 | The same, every other softmax case (SOFTMAX_C at both widths and SOFTMAX_S at 8-bit output in both layouts, SOFTMAX_S at 16-bit output planar) | ≤ 1.25 | 1.129 to 1.186 | `make nlu-perf` (`nlu_perf_softmax_*`) |
 | The same, SOFTMAX_S at 16-bit output, row-interleaved | ≤ 1.25 | 1.250, 47,894 cycles for 38,304 read beats, 14 cycles over (missed, see the known issues) | `make nlu-perf` (`nlu_perf_softmax_s16_rows`) |
 | Idle cycles of the busier channel between back-to-back independent descriptors, beyond the first table fill | ≤ 64 | 0 to 3 | `make nlu-perf` (`nlu_perf_back_to_back_*`) |
-| The same, a 1×1×1 descriptor between two 56×56×64 ones | ≤ 64 | 181 planar, 246 row-interleaved (missed, see the known issues) | `make nlu-perf` (`nlu_perf_short_between_*`) |
+| The same, a 1×1×1 descriptor between two 56×56×64 ones | ≤ 64 | 0 in both layouts | `make nlu-perf` (`nlu_perf_short_between_*`) |
+| The same, two 1×1×1 descriptors between two 56×56×64 ones | ≤ 64 | 0 in both layouts | `make nlu-perf` (`nlu_perf_two_short_between_*`) |
+| The same, three 1×1×1 descriptors between two 56×56×64 ones | ≤ 64 | 0 to 1 up to the fifth descriptor, then 518 planar and 725 row-interleaved before it (missed, see the known issues) | `make nlu-perf` (`nlu_perf_three_short_between_*`) |
 | Gap of a descriptor that reads the previous one's output | reported | 645 cycles | `make nlu-perf` (`nlu_perf_dependent`) |
 | Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
 | Outputs of every case within 1/2 + ε of the exact value | all | all | `make nlu-test` (checked when each case is generated) |
@@ -276,6 +278,20 @@ AXI handshake stalled with probability 0.1):
 | Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB and served over AXI from a memory image, every flop starting at zero, records and all 174 output bytes compared with the model | pass | passed (1,407 cycles) | `make nlu-gate-test` |
 | The netlist from X with the platform's cell models, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | pass | passed | `make nlu-gate-reset` |
 | The four descriptors started from X | pass | failed, `m_axi_rready` unknown from cycle 387 (see the known issues) | `make nlu-gate-test-x` |
+
+The change to four table sets was checked with `make lint`, `make elab`,
+every `unit-nlu-*` target, `make nlu-test` (113 cases passed) and
+`make nlu-perf` (27 passed, 3 known failures), whose rate and gap rows above
+are from that run. Of the block's mutant table, the rows of the sequencer,
+evaluator and reduce units (N06 to N15, N21 to N25) were run again with
+`dv/mutants/mutants.py --block nlu run --units seq,eval,reduce`, which
+gave 13 killed, 1 proved equivalent and 1 waived. The whole table,
+`make nlu-coverage` and `make formal` were not run on this change, so their
+rows are from before it. The rows of `make synth-nlu` and the gate-level
+rows are from earlier commits with two table sets. The four sets add 64
+register-file macros (192 macros and 176 register files in all, about
+17,612 µm² of macro area by the macro sizes in `gw_ram_rf`), and
+`make synth-nlu` was not run on this change.
 
 `make synth-nlu` ran on commit a82a0b1 (42 minutes in Yosys, 1.2 GB, on the
 shared machine), which has the interleaved pass order, the shared register
@@ -338,8 +354,10 @@ taken off the list, because `syn/pnr_report.py` fails a unit without a clock.
 | gw_nlu_seq_progress | 4,339 | 55 | 703.2 / 1,139.8 | 74.3 / 50.9 | 28.9 | 2.41 | `make pnr-unit` |
 | gw_nlu_ratio | 5,195 | 42.5 | 810.9 / 1,450.9 | 34.8 / 29.0 | 48.8 | 2.28 | `make pnr-unit` |
 These units have every net routed and no router DRC violation, and
-`syn/pnr_report.py` passes them. Each was laid out on its current RTL. gw_nlu_seq_write was stopped once in detailed
-routing (2,338 violations after the first pass) and, started again, was still
+`syn/pnr_report.py` passes them. Each was laid out on its RTL of that time.
+gw_nlu_seq_progress has since lost the hold and owner registers of the two
+table sets and has not been laid out again. gw_nlu_seq_write was stopped
+once in detailed routing (2,338 violations after the first pass) and, started again, was still
 in detailed routing, as was gw_nlu_out_buf_flat in placement, when these
 figures were entered. The other eight units have not been laid out.
 
@@ -542,14 +560,15 @@ yet built, or a weakness found by review. Failing cases are also listed in
   CI) are waived (`dv/nlu/mutants/`). They need an invariant that the bounded
   induction of the equivalence scripts does not reach, and no PDR proof was
   tried.
-- Review finding N12: a 1×1×1 SIGMOID descriptor between two 56×56×64
-  SIGMOID ones leaves the read channel idle for 181 cycles before the third
-  (246 in the row-interleaved layout) against the specification's 64
-  (`nlu_perf_short_between_planar` and `_rows`, `make nlu-perf`, known
-  failures). The review puts it down to the third descriptor's table fill,
-  which waits until the first has retired every command because the block
-  has two table sets. A third table set is the proposed fix and has not been
-  tried.
+- Review finding N21: three 1×1×1 SIGMOID descriptors between two 56×56×64
+  SIGMOID ones leave the read channel idle for 518 cycles before the fifth
+  descriptor (725 in the row-interleaved layout) against the specification's
+  64 (`nlu_perf_three_short_between_planar` and `_rows`, `make nlu-perf`,
+  known failures). The fifth descriptor needs the plan entry of the first,
+  which is freed only by the first one's record after its last write
+  response, and its table fill starts only then. Four plan entries bound
+  this case for any number of table sets. Two short descriptors between long
+  ones pass.
 - Review finding N13: at 16-bit output a softmax group is sized by its input
   bytes, so a plane of just over 1 KiB takes two OUT commands per channel and
   more output slots than intended. This costs throughput only.

@@ -428,6 +428,8 @@ writes over the previous descriptor's input. A chain that is pushed again
 after an abort only reads outputs, so that its first input stays intact.
 Segment kinds are drawn with ``randomize()`` on ``gw_nlu_tb_rand_segment``,
 whose state follows ``+verilator+seed``, which the runner sets from the seed.
+A descriptor or segment that ``randomize()`` cannot solve is an error, and
+the drawing then fails the run.
 
 Directed tests
 --------------

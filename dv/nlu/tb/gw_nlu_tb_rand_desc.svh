@@ -45,11 +45,16 @@ class gw_nlu_tb_rand_desc;
 
   constraint func_c {
     func inside {[FUNC_SIGMOID : FUNC_SOFTMAX_S]};
-    out16 inside {[0 : 1]};
-    out16 dist {0 := 3, 1 := 2};
     in_place inside {[0 : 1]};
     in_place dist {0 := 9, 1 := 1};
-    in_place == 1 -> out16 == 0;
+    out16 inside {[0 : 1]};
+  }
+
+  // Weight out16 only when the descriptor is not in place. Verilator picks the bucket of each
+  // dist before it solves the implication, and a separate out16 dist failed about one draw in 25.
+  constraint width_c {
+    if (in_place == 1) out16 == 0;
+    else out16 dist {0 := 3, 1 := 2};
   }
 
   constraint shape_c {

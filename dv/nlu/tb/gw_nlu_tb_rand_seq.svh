@@ -128,7 +128,7 @@ class gw_nlu_tb_rand_seq;
     chooser.fixed_height = height;
     chooser.fixed_channels = channels;
     if (!chooser.randomize()) begin
-      lines.push_back("# descriptor not solved");
+      gw_tb_log::error($sformatf("descriptor %0d of seed %0d not solved", desc_count, seed));
       return null;
     end
     chooser.desc.tag = next_tag++;
@@ -422,7 +422,8 @@ class gw_nlu_tb_rand_seq;
 
     while (desc_count < desc_target) begin
       if (!segment.randomize()) begin
-        lines.push_back("# segment not solved");
+        gw_tb_log::error($sformatf("segment after descriptor %0d of seed %0d not solved",
+                                   desc_count, seed));
         break;
       end
       lines.push_back($sformatf("# segment %0d count %0d delay %0d", segment.kind, segment.count,

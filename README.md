@@ -270,7 +270,7 @@ AXI handshake stalled with probability 0.1):
 | Cycles per read beat, softmax at 16-bit output, 1,025 input bytes a plane (41×25×64) or a row-interleaved row (41×64×25) against exactly 1 KiB (32×32×64, 32×64×32) | reported | SOFTMAX_S planar 1.299 against 1.211, row-interleaved 1.557 against 1.338, SOFTMAX_C planar 1.440 against 1.370, row-interleaved 1.403 against 1.229 | `make nlu-test` (`softmax16_plane_1025`) |
 | Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
 | Outputs of every case within 1/2 + ε of the exact value | all | all | `make nlu-test` (checked when each case is generated) |
-| Constrained-random runs outside CI, seeds 2001 to 2150 | all pass | 150 passed | `make nlu-soak NLU_SOAK_SEEDS=150 NLU_SOAK_BASE=2001` |
+| Constrained-random runs outside CI, seeds 2001 to 2150 | all pass | 150 passed, 2,589 descriptors accepted and 96 pushes refused, no draw left unsolved | `make nlu-soak NLU_SOAK_SEEDS=150 NLU_SOAK_BASE=2001` |
 | RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,216 of 3,231), 99.5% branches (870 of 874), 73 of 73 bins, 113 cases passed | `make nlu-coverage` |
 | In-order completion | proof | bounded proof, 24 steps | `make formal` (`formal/nlu`) |
 | Mutants of the block's own table | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (21 minutes in `make ci`) | `make nlu-mutants` |

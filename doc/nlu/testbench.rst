@@ -542,9 +542,15 @@ report.
      - Bins
    * - ``desc_cg``
      - Function by layout (planar, rows, other) by output width, Q at 0, 1 to
-       14 and 15, ``ZY`` at the 8-bit and 16-bit limits, in place, chained
-       (input over one of the last four outputs), width 1, 2 to 15, 16 to
-       511 and 512. Sampled at every accepted push.
+       6, 7, 8 to 14 and 15, M at 1, 2 to 65,534 and 65,535, K at 0, 1 to 30
+       and 31, ``ZX`` at −128, 127 and between, ``ZY`` at the 8-bit and
+       16-bit limits, in place, chained (input over one of the last four
+       outputs), width 1, 2 to 15, 16 to 511 and 512, height 1, 2 to 511 and
+       512, channels 1, 2 to 63, 64 to 1,023 and 1,024, and softmax vector
+       length (C for SOFTMAX_C, W·H for SOFTMAX_S) 1, 2 to 1,024, 1,025 to
+       262,143 and 262,144. The input base, output base, input row pitch and
+       output row pitch are each binned as a multiple of 16 or not. Sampled
+       at every accepted push.
    * - ``push_cg``
      - Accepted and every refusal code 1 to 9.
    * - ``record_cg``
@@ -553,11 +559,19 @@ report.
      - SLVERR and DECERR responses on reads and on writes.
    * - ``abort_cg``
      - One and two ABORTED records in one abort, so one and two descriptors
-       running when it came, and an abort written during an error drain. The
-       testbench takes a drain from the ports: an SLVERR or DECERR response
-       with no abort written before it, then a ``STATUS`` read with
+       running when it came, an abort written during an error drain, an
+       abort written inside a write burst, the descriptors pending at an
+       abort (0, 1, 2 or more) and an abort that finds descriptors queued.
+       The testbench takes a drain from the ports: an SLVERR or DECERR
+       response with no abort written before it, then a ``STATUS`` read with
        ``DRAINING`` set, until a ``STATUS`` read shows ``BUSY`` and
-       ``DRAINING`` clear or the block is reset.
+       ``DRAINING`` clear or the block is reset. A write burst is open when
+       some but not all of its W beats have passed in the cycle in which the
+       write to ``CTRL.ABORT`` completes. Pending and queued descriptors are
+       counted from the records popped between the abort and the next wait
+       for idle, as those with a cause other than OK and those with cause
+       CANCELLED. An abort during an error drain is not counted for queued
+       descriptors, because the drain cancels descriptors of its own.
 
 Gate level
 ----------

@@ -85,8 +85,8 @@ only the cases that aim at a feature.
    * - A descriptor that reads an earlier output or writes over an earlier
        input
      - ``chain_reads_output``, ``dependent_gap``
-   * - Shapes 1×1×1, 1×1×1000 and 512-wide rows
-     - ``shape_1x1x1``, ``classifier``, ``wide_rows``
+   * - Shapes 1×1×1, 1×1×1000, 1,024 channels and 512-wide rows
+     - ``shape_1x1x1``, ``classifier``, ``channels_1024``, ``wide_rows``
    * - Scale limits
      - ``scale_tiny``, ``scale_huge``
    * - Zero points at their limits, Q = 0 and Q = 15
@@ -103,7 +103,8 @@ only the cases that aim at a feature.
    * - An error right behind an earlier descriptor's last reads
      - ``error_behind_reads_slverr``, ``error_behind_reads_decerr``
    * - Abort in a write burst, with several descriptors running or queued
-     - ``abort_in_write_burst``, ``abort_two_running``, ``abort_chain``
+     - ``abort_in_write_burst``, ``abort_two_running``, ``abort_chain``,
+       ``abort_queued``
    * - Softmax at 16-bit output over several groups, with a read error, an
        abort with descriptors queued, and readers of its output
      - ``softmax_s16_groups``, ``softmax_c16_groups``,
@@ -214,7 +215,7 @@ every bin as well.
        262,143, 262,144), input and output base 16-byte aligned or not, row
        pitch a multiple of 16 or not, exactly in place
      - the function cases, ``unaligned_pitched``, ``in_place``,
-       ``classifier``, ``wide_rows``, the limit cases,
+       ``classifier``, ``channels_1024``, ``wide_rows``, the limit cases,
        ``softmax_s_512x512``
    * - ``push_cg``, at every push
      - check code 0 to 9, slots in use 0 to 8, malformed push with every
@@ -233,7 +234,8 @@ every bin as well.
    * - ``abort_cg``, at every write to ``CTRL.ABORT``
      - descriptors pending (0, 1, 2 or more), inside a write burst, queued
        descriptors at the abort, abort during an error drain
-     - the abort cases, random runs
+     - the abort cases (``abort_queued`` for queued descriptors), random
+       runs
    * - ``order_cg``, at every accepted push
      - reads an earlier output, writes over an earlier input, runs while an
        independent descriptor has bursts outstanding
@@ -249,6 +251,17 @@ every bin as well.
    * - ``irq_cg``, at every change of an interrupt
      - ``irq_done`` and ``irq_error`` rising and falling under each enable
      - every case
+
+The ports show ``STATUS.PENDING`` only when software reads it, and a read at
+the moment of an abort would move the abort. The pending and queued
+descriptors of ``abort_cg`` are therefore counted from the records of the
+abort, because every descriptor pending when an abort takes effect gets a
+record other than OK, and only those still queued get CANCELLED. An abort
+that meets an error drain is not counted for queued descriptors, because the
+drain cancels the descriptors behind the failing one whether they were
+queued or not. In ``abort_two_running`` and ``softmax16_abort_queued`` every
+pending descriptor gets ABORTED, so neither finds one queued, and
+``abort_queued`` aborts a chain of eight for that bin.
 
 Mutants
 -------

@@ -182,6 +182,7 @@ class gw_nlu_tb_env extends gw_tb_env;
     perf.step(cycle);
     if (!axi_vif.rst_n) begin
       forget_drain();
+      nlu_coverage.forget_abort();
       return;
     end
     if (axi_vif.rvalid && axi_vif.rready && axi_vif.rresp[1]) begin
@@ -196,7 +197,8 @@ class gw_nlu_tb_env extends gw_tb_env;
   endfunction
 
   // An error response with no abort before it, then a STATUS read with DRAINING, marks an error
-  // drain. A STATUS read with BUSY and DRAINING clear ends it, and any abort write is sampled.
+  // drain. A STATUS read with BUSY and DRAINING clear ends it. Every abort write is sampled, with
+  // a write burst open when W beats of it have passed and its last has not.
   function void watch_apb();
     if (!(apb_vif.psel && apb_vif.penable && apb_vif.pready)) return;
     if (!apb_vif.pwrite && apb_vif.paddr[11:2] == RegStatus[11:2]) begin
@@ -204,7 +206,7 @@ class gw_nlu_tb_env extends gw_tb_env;
       else if (error_seen && apb_vif.prdata[1]) error_draining = 1;
     end
     if (apb_vif.pwrite && apb_vif.paddr[11:2] == RegCtrl[11:2] && apb_vif.pwdata[0]) begin
-      nlu_coverage.sample_abort_write(error_draining);
+      nlu_coverage.sample_abort_write(error_draining, monitor.write_beat != 0);
       abort_seen = 1;
     end
   endfunction
@@ -308,6 +310,7 @@ class gw_nlu_tb_env extends gw_tb_env;
     end
     if (errors_due >= 0 || errors_abort_due) check_errors_line();
     super.wait_idle();
+    nlu_coverage.sample_abort_end();
     error_checked = 0;
   endtask
 

@@ -271,7 +271,7 @@ AXI handshake stalled with probability 0.1):
 | Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
 | Outputs of every case within 1/2 + ε of the exact value | all | all | `make nlu-test` (checked when each case is generated) |
 | Constrained-random runs outside CI, seeds 2001 to 2150 | all pass | 150 passed, 2,589 descriptors accepted and 96 pushes refused, no draw left unsolved | `make nlu-soak NLU_SOAK_SEEDS=150 NLU_SOAK_BASE=2001` |
-| RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,216 of 3,231), 99.5% branches (870 of 874), 73 of 73 bins, 113 cases passed | `make nlu-coverage` |
+| RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,215 of 3,231), 99.3% branches (868 of 874), 108 of 108 bins, 115 cases passed | `make nlu-coverage` |
 | In-order completion | proof | bounded proof, 24 steps | `make formal` (`formal/nlu`) |
 | Mutants of the block's own table | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (21 minutes in `make ci`) | `make nlu-mutants` |
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 601.7 ps (37 cells, from the rows per command of the sequencer's pass cursor to the OUT lead of gw_nlu_seq_walk) | `make synth-nlu` |
@@ -559,6 +559,14 @@ yet built, or a weakness found by review. Failing cases are also listed in
   `softmax16_plane_1025` (`make nlu-test`) every output is correct, and
   a read beat takes 5% to 16% more cycles on planes and rows of 1,025 input
   bytes than on exactly 1 KiB (see the measured results).
+- The nonlinear unit's testbench declares `desc_cg` and `abort_cg` as the
+  test plan lists them, but of the other covergroups in its "Cover points"
+  section only part. `push_cg` has the check code without the slots in use,
+  `record_cg` the cause and saturation without the cross with function or
+  the refusal with check 1, and `error_cg` the response and direction
+  without the earlier or cancelled descriptors. `order_cg`, `read_cg`,
+  `write_cg` and `irq_cg` are not declared, so `make nlu-coverage` counts
+  none of their bins.
 - Review finding N14: in an abort that meets an error drain, `ERR_DESC`
   names the first ABORTED descriptor for a few cycles before the failing
   descriptor's record replaces it. It is final once `STATUS.DRAINING` falls,

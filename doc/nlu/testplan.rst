@@ -85,8 +85,8 @@ only the cases that aim at a feature.
    * - A descriptor that reads an earlier output or writes over an earlier
        input
      - ``chain_reads_output``, ``dependent_gap``
-   * - Shapes 1×1×1, 1×1×1000 and 512-wide rows
-     - ``shape_1x1x1``, ``classifier``, ``wide_rows``
+   * - Shapes 1×1×1, 1×1×1000, 1,024 channels and 512-wide rows
+     - ``shape_1x1x1``, ``classifier``, ``channels_1024``, ``wide_rows``
    * - Scale limits
      - ``scale_tiny``, ``scale_huge``
    * - Zero points at their limits, Q = 0 and Q = 15
@@ -103,7 +103,8 @@ only the cases that aim at a feature.
    * - An error right behind an earlier descriptor's last reads
      - ``error_behind_reads_slverr``, ``error_behind_reads_decerr``
    * - Abort in a write burst, with several descriptors running or queued
-     - ``abort_in_write_burst``, ``abort_two_running``, ``abort_chain``
+     - ``abort_in_write_burst``, ``abort_two_running``, ``abort_chain``,
+       ``abort_queued``
    * - Softmax at 16-bit output over several groups, with a read error, an
        abort with descriptors queued, and readers of its output
      - ``softmax_s16_groups``, ``softmax_c16_groups``,
@@ -236,7 +237,7 @@ every bin as well.
        262,143, 262,144), input and output base 16-byte aligned or not, row
        pitch a multiple of 16 or not, exactly in place
      - the function cases, ``unaligned_pitched``, ``in_place``,
-       ``classifier``, ``wide_rows``, the limit cases,
+       ``classifier``, ``channels_1024``, ``wide_rows``, the limit cases,
        ``softmax_s_512x512``
    * - ``push_cg``, at every push
      - check code 0 to 9, slots in use 0 to 8, malformed push with every
@@ -255,7 +256,8 @@ every bin as well.
    * - ``abort_cg``, at every write to ``CTRL.ABORT``
      - descriptors pending (0, 1, 2 or more), inside a write burst, queued
        descriptors at the abort, abort during an error drain
-     - the abort cases, random runs
+     - the abort cases (``abort_queued`` for queued descriptors), random
+       runs
    * - ``order_cg``, at every accepted push
      - reads an earlier output, writes over an earlier input, runs while an
        independent descriptor has bursts outstanding
@@ -272,96 +274,16 @@ every bin as well.
      - ``irq_done`` and ``irq_error`` rising and falling under each enable
      - every case
 
-Formal proofs
--------------
-
-``make formal`` runs two SymbiYosys harnesses of the unit from
-``formal/nlu``. Both drive gw_nlu_csr over APB from free inputs, with the
-push checker replaced by a free choice of delay, verdict and tag, and follow
-every accepted push in a ring. Each harness is also built as a Verilator
-simulation, in which the same properties run as concurrent assertions over
-random traffic with a reset every 5,000 cycles.
-
-The register block harness (``gw_nlu_csr``) hands every descriptor to an abstract sequencer that
-returns records in the order taken, with free causes. It proves that records
-come in push order, one per accepted descriptor, that every queue entry
-matches its push, and that PENDING plus RECORDS never exceeds eight.
-
-The drain harness (``gw_nlu_drain``) keeps the admission and completion units of gw_nlu_seq
-(gw_nlu_seq_admit and gw_nlu_seq_track). The walker, the progress and write
-units and gw_dma are replaced by free inputs: the completion of a held
-descriptor, SLVERR and DECERR reports of gw_dma and of the write unit that
-name a held descriptor, and the idle flags that end a drain. An abort is a
-write to ``CTRL.ABORT`` at any time. Besides the order checks above, the
-harness proves that every record has the cause that the specification gives
-in "Errors and abort". The first row below that applies to a descriptor gives
-the cause of its record.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Descriptor
-     - Cause of its record
-   * - Behind a record with SLVERR or DECERR, in the same drain
-     - CANCELLED
-   * - With an error first reported before any abort took effect
-     - the cause of that error
-   * - With an error first reported after an abort took effect
-     - the cause of that error, or ABORTED
-   * - Pending when an abort took effect
-     - ABORTED when it had left the queue, CANCELLED when it had not
-   * - Any other, including one ahead of the failing descriptor of an error
-       drain
-     - OK, and only after its completion was reported
-
-Three of these outcomes are the meeting points given in "Errors and abort".
-A descriptor with SLVERR and DECERR reported in the same cycle can get either.
-The record written in the cycle after an abort takes effect can still be OK.
-When an error reported during an abort drain gives its descriptor the error
-cause, the descriptors behind it are CANCELLED, as in an abort that meets an
-error drain.
-
-The free inputs follow two rules of the units left out. An error is reported
-no later than the completion of its descriptor, since a descriptor completes
-only once every response is in. The write unit's report of a bad write
-response meets a gw_dma report for another descriptor only once its own
-descriptor has failed, because gw_dma reports every bad write response no
-later than the write unit does.
-
-Each scenario below has a cover task, which fails ``make formal`` when its
-scenario is not reached within the depth of the proof.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 16 60
-
-   * - Task
-     - Depth
-     - Scenario reached within the depth
-   * - ``gw_nlu_csr`` ``order``
-     - 24 steps
-     - two descriptors pushed, handed over, completed and popped in order
-       (cover ``reach``, step 18)
-   * - ``gw_nlu_drain`` ``order``
-     - 22 steps
-     - an error drain with an OK record released during the drain ahead of
-       the failing descriptor (step 19), an error drain in which a running
-       descriptor behind the failing one is CANCELLED (step 18), both in
-       cover ``reach_error``, and an abort that ends two running
-       descriptors with ABORTED records (cover ``reach_abort``, step 21)
-
-22 steps is the least depth at which ``reach_abort`` is reached. In 22
-steps at most four descriptors are pushed and three records written, so the
-drain proof never fills or reuses the sequencer's four descriptor entries.
-Its Verilator run does both. That run takes 500,000 cycles and fails unless
-each cover scenario is reached. The proofs show that
-no record is skipped, repeated or out of order, but not that every descriptor
-eventually gets one. The covers show drains that end.
-
-No unbounded proof finished. On the drain harness PDR (``abc pdr``) was
-still undecided after 15 minutes, and k-induction without added invariants
-failed its induction step at 30 steps.
+The ports show ``STATUS.PENDING`` only when software reads it, and a read at
+the moment of an abort would move the abort. The pending and queued
+descriptors of ``abort_cg`` are therefore counted from the records of the
+abort, because every descriptor pending when an abort takes effect gets a
+record other than OK, and only those still queued get CANCELLED. An abort
+that meets an error drain is not counted for queued descriptors, because the
+drain cancels the descriptors behind the failing one whether they were
+queued or not. In ``abort_two_running`` and ``softmax16_abort_queued`` every
+pending descriptor gets ABORTED, so neither finds one queued, and
+``abort_queued`` aborts a chain of eight for that bin.
 
 Mutants
 -------
@@ -543,3 +465,94 @@ time in it. ``nlu-mutants`` is one of the checks of ``make ci``.
    * - Whole table, two rows at a time
      - 59 min 49 s
      - 20 min 50 s
+
+Formal proofs
+-------------
+
+``make formal`` runs two SymbiYosys harnesses of the unit from
+``formal/nlu``. Both drive gw_nlu_csr over APB from free inputs, with the
+push checker replaced by a free choice of delay, verdict and tag, and follow
+every accepted push in a ring. Each harness is also built as a Verilator
+simulation, in which the same properties run as concurrent assertions over
+random traffic with a reset every 5,000 cycles.
+
+The register block harness (``gw_nlu_csr``) hands every descriptor to an abstract sequencer that
+returns records in the order taken, with free causes. It proves that records
+come in push order, one per accepted descriptor, that every queue entry
+matches its push, and that PENDING plus RECORDS never exceeds eight.
+
+The drain harness (``gw_nlu_drain``) keeps the admission and completion units of gw_nlu_seq
+(gw_nlu_seq_admit and gw_nlu_seq_track). The walker, the progress and write
+units and gw_dma are replaced by free inputs: the completion of a held
+descriptor, SLVERR and DECERR reports of gw_dma and of the write unit that
+name a held descriptor, and the idle flags that end a drain. An abort is a
+write to ``CTRL.ABORT`` at any time. Besides the order checks above, the
+harness proves that every record has the cause that the specification gives
+in "Errors and abort". The first row below that applies to a descriptor gives
+the cause of its record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Descriptor
+     - Cause of its record
+   * - Behind a record with SLVERR or DECERR, in the same drain
+     - CANCELLED
+   * - With an error first reported before any abort took effect
+     - the cause of that error
+   * - With an error first reported after an abort took effect
+     - the cause of that error, or ABORTED
+   * - Pending when an abort took effect
+     - ABORTED when it had left the queue, CANCELLED when it had not
+   * - Any other, including one ahead of the failing descriptor of an error
+       drain
+     - OK, and only after its completion was reported
+
+Three of these outcomes are the meeting points given in "Errors and abort".
+A descriptor with SLVERR and DECERR reported in the same cycle can get either.
+The record written in the cycle after an abort takes effect can still be OK.
+When an error reported during an abort drain gives its descriptor the error
+cause, the descriptors behind it are CANCELLED, as in an abort that meets an
+error drain.
+
+The free inputs follow two rules of the units left out. An error is reported
+no later than the completion of its descriptor, since a descriptor completes
+only once every response is in. The write unit's report of a bad write
+response meets a gw_dma report for another descriptor only once its own
+descriptor has failed, because gw_dma reports every bad write response no
+later than the write unit does.
+
+Each scenario below has a cover task, which fails ``make formal`` when its
+scenario is not reached within the depth of the proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Task
+     - Depth
+     - Scenario reached within the depth
+   * - ``gw_nlu_csr`` ``order``
+     - 24 steps
+     - two descriptors pushed, handed over, completed and popped in order
+       (cover ``reach``, step 18)
+   * - ``gw_nlu_drain`` ``order``
+     - 22 steps
+     - an error drain with an OK record released during the drain ahead of
+       the failing descriptor (step 19), an error drain in which a running
+       descriptor behind the failing one is CANCELLED (step 18), both in
+       cover ``reach_error``, and an abort that ends two running
+       descriptors with ABORTED records (cover ``reach_abort``, step 21)
+
+22 steps is the least depth at which ``reach_abort`` is reached. In 22
+steps at most four descriptors are pushed and three records written, so the
+drain proof never fills or reuses the sequencer's four descriptor entries.
+Its Verilator run does both. That run takes 500,000 cycles and fails unless
+each cover scenario is reached. The proofs show that
+no record is skipped, repeated or out of order, but not that every descriptor
+eventually gets one. The covers show drains that end.
+
+No unbounded proof finished. On the drain harness PDR (``abc pdr``) was
+still undecided after 15 minutes, and k-induction without added invariants
+failed its induction step at 30 steps.

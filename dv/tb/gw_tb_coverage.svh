@@ -36,6 +36,9 @@ class gw_tb_coverage extends gw_tb_sampler;
   bit out_dense;
   bit [3:0] in_offset;
   bit [3:0] out_offset;
+  bit [31:0] in_row_pitch;
+  bit [31:0] out_row_pitch;
+  bit right_pad_read;
   int pending;
   int check;
   int cause;
@@ -89,6 +92,15 @@ class gw_tb_coverage extends gw_tb_sampler;
       bins depthwise_all = {8};
     }
     stride_odd_width: cross stride_cp, odd_width_cp;
+
+    // corner cases that a cross cannot single out
+    odd_right_pad_cp: coverpoint stride == 2 && width[0] && right_pad_read {bins read = {1};}
+    in_unaligned_rows_cp: coverpoint in_offset != 0 && in_row_pitch[3:0] != 0 {
+      bins unaligned = {1};
+    }
+    out_unaligned_rows_cp: coverpoint out_offset != 0 && out_row_pitch[3:0] != 0 {
+      bins unaligned = {1};
+    }
   endgroup
 
   covergroup push_cg;
@@ -146,6 +158,7 @@ class gw_tb_coverage extends gw_tb_sampler;
     int k = words[10][1:0] == 1 ? 1 : 3;
     int conv_height;
     int conv_width;
+    int last_column;
     check = code;
     pending = slots;
     push_cg.sample();
@@ -161,6 +174,11 @@ class gw_tb_coverage extends gw_tb_sampler;
     out_channels = int'(words[9][26:16]);
     conv_height = (height + pads[0] + pads[1] - k) / stride + 1;
     conv_width = (width + pads[2] + pads[3] - k) / stride + 1;
+
+    // pooling drops an odd last column, and with it the read of the right padding
+    last_column = pool ? 2 * (conv_width / 2) - 1 : conv_width - 1;
+    right_pad_read = pads[3] && stride * last_column - int'(pads[2]) + k - 1 == width;
+
     if (pool) begin
       conv_height /= 2;
       conv_width /= 2;
@@ -169,6 +187,8 @@ class gw_tb_coverage extends gw_tb_sampler;
     out_dense = words[6] == 32'(conv_width) && words[7] == words[6] * 32'(conv_height);
     in_offset = words[0][3:0];
     out_offset = words[1][3:0];
+    in_row_pitch = words[4];
+    out_row_pitch = words[6];
     layer_cg.sample();
   endfunction
 

@@ -68,10 +68,13 @@ table names only the cases that aim at a feature.
    * - Depthwise layers and partial groups
      - ``dw_c5``, ``dw_c20``, ``dw_odd_width``, ``dw_single_pass_groups``,
        ``dw_channel_counts`` (1, 49 and 1,000 channels), ``dw_c21_interleaved``,
-       ``dir_flat``
-   * - Stride 2 on odd widths with right padding
+       ``dw_nopad`` (no padding at both strides and with pooling), ``dir_flat``
+   * - Stride 2 on odd widths whose last written column reads the right
+       padding, also under pooling, and stride 2 layers that leave the last
+       column or the right padding unread
      - ``stride2_odd_right_pad``, ``stride2_dw_odd_right_pad``,
-       ``stride2_even_nopad``, ``stride2_narrow_right_pad``
+       ``stride2_pool_odd_right_pad``, ``stride2_even_nopad``,
+       ``stride2_narrow_right_pad``
    * - Padding on small maps and the widest map
      - ``conv3x3_map1x1_pad``, ``conv3x3_width512``, ``map_extremes``
        (512 wide in depthwise and 1×1, 511 wide at stride 2, 512 tall)
@@ -115,9 +118,14 @@ table names only the cases that aim at a feature.
      - ``err_oldest_wins``, ``err_weight_code_next``, ``dir_flat``,
        ``oldest_abort_over_younger_error`` (an abort of the oldest layer after
        a younger layer's illegal code)
-   * - Abort while idle, while computing and inside a write burst
-     - ``abort_idle``, ``abort_write_burst``, ``abort_write_burst_late``,
-       ``dir_abort_write``, ``dir_push_refusals``
+   * - Abort while idle, while reads are outstanding and inside a write
+       burst. ``abort_write_burst`` and ``abort_write_burst_late`` write the
+       abort at a fixed cycle, which falls inside a write burst at the
+       current timing.
+     - ``abort_idle``, ``dir_push_refusals``, ``abort_chain_consumer``,
+       ``abort_dw_interleaved``, ``dir_abort_write``, ``push_after_abort``,
+       ``chain_abort_in_burst``, ``cancel_abort_write``,
+       ``abort_write_burst``, ``abort_write_burst_late``
    * - Abort that meets the completion of a layer: written in each cycle of a
        seven-cycle window around the OK record of the only layer, and of the
        first of two layers, at fixed read and write latencies of 50 cycles and
@@ -229,6 +237,66 @@ table names only the cases that aim at a feature.
        offset of 4 and 8
      - ``reduced/reduced_*``, run only against the reduced build
 
+Corner cases
+------------
+
+The specification names six corner cases. Each is run by the cases below, and
+those that the descriptor or the bus shows are also cover bins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Corner case
+     - Cases
+     - Cover bin
+   * - Stride 2 on an odd width with right padding
+     - ``stride2_odd_right_pad``, ``stride2_dw_odd_right_pad``,
+       ``stride2_pool_odd_right_pad``, ``dw_channel_counts``,
+       ``dw_c21_interleaved``, ``unaligned_pitch_modes``, ``read_words_only``
+     - ``layer_cg.odd_right_pad_cp``
+   * - Terms that cancel to zero and maximum-magnitude weights
+     - ``conv3x3_cancel``, ``conv3x3_maxmag``, ``conv3x3_cin1024_maxmag``,
+       ``cancel_maxmag_dw_1x1``
+     - not sampled
+   * - Exact ±0.5 rounding ties
+     - ``conv3x3_round_ties``, ``ties_dw_1x1``, ``conv3x3_tie_saturation``
+     - not sampled
+   * - Depthwise channel counts that are not a multiple of 16
+     - ``dw_c5``, ``dw_c20``, ``dw_channel_counts``, ``dw_c21_interleaved``,
+       ``dw_nopad``, ``stride2_pool_odd_right_pad``
+     - ``layer_cg.partial_group_cp``
+   * - Unaligned rows with a pitch that is not a multiple of 16
+     - ``conv3x3_unaligned_pitch``, ``unaligned_pitch_modes``,
+       ``dw_channel_counts``, ``stride2_pool_odd_right_pad``
+     - ``layer_cg.in_unaligned_rows_cp``, ``layer_cg.out_unaligned_rows_cp``
+   * - Abort during a write burst
+     - ``push_after_abort``, ``chain_abort_in_burst``, ``cancel_abort_write``,
+       ``cancel_abort_write_two``, ``abort_write_burst``,
+       ``abort_write_burst_late``
+     - ``event_cg`` kind 2
+
+A stride 2 layer reads its right padding only when the window of its last
+written column reaches column W. For an odd W this needs padding on the left
+as well, because without it the last window ends on column W - 1. The layers
+of ``stride2_narrow_right_pad`` at widths 3 and 9 and the 511-wide layer of
+``map_extremes`` are of that kind and leave their right padding unread. Under
+pooling the last column must also survive the pooling, which for W odd and
+padding on both sides needs (W + 1) / 2 to be even.
+
+Only depthwise layers can have a partial group, because push check 5
+refuses a 3×3 or 1×1 layer whose Co is not a multiple of 16. The partial group
+bin is therefore the depthwise corner case.
+
+Ties, cancelling terms and maximum-magnitude weights are properties of the
+data, so no covergroup samples them. A tie needs the accumulator, which only
+the model computes. The generator writes the count of ties of each sign into
+a comment of the stimulus file and fails a case with ``require_ties`` that
+lacks ties of either sign. The weight codes are in the testbench's memory, but
+the sampling hooks receive only the descriptor words, so cancelling and
+maximum-magnitude codes are named by the cases' weight patterns (``cancel``,
+``max``, ``max_positive``) and not counted.
+
 Failed and cancelled layers
 ---------------------------
 
@@ -329,48 +397,141 @@ that aim at a bin as well.
      - Cover points and bins
      - Hit by
    * - ``layer_cg``, at every accepted push
-     - kernel (3×3, 1×1, depthwise), stride, pooling, padding (none, some,
-       all), width (1, 2 to 15, 16 to 63, 64 to 511, 512), odd width, height
-       (1, 2 to 15, 16 and more), input channels (1, 2 to 3, 4, 5 to 35, 36,
-       37 to 1023, 1024), output-channel groups (1, 2 to 63, 64), partial
-       group, dense input and output, 16-byte aligned input and output base,
-       the seven possible pairs of kernel and padding. Crosses of kernel with
-       stride and pooling, and of stride with odd width.
+     - kernel (3×3, 1×1, depthwise), stride (1, 2), pooling (off, on),
+       padding (none, some, all), width (1, 2 to 15, 16 to 63, 64 to 511,
+       512), odd width, height (1, 2 to 15, 16 to 512), input channels (1, 2
+       to 3, 4, 5 to 35, 36, 37 to 1023, 1024), output-channel groups (1, 2 to
+       63, 64), partial group, dense input and output, 16-byte aligned input
+       and output base, the seven possible pairs of kernel and padding.
+       Crosses of kernel with stride and of kernel with pooling, six bins
+       each, and of stride with odd width, four bins. One bin each for a
+       stride 2 layer on an odd width whose last written column reads the
+       right padding (``odd_right_pad_cp``), and for an input and an output
+       whose base is not 16-byte aligned and whose row pitch is not a
+       multiple of 16 (``in_unaligned_rows_cp``, ``out_unaligned_rows_cp``).
      - random runs, the layer cases, ``dir_flat``
    * - ``push_cg``, at every push
-     - check code 0 to 9, slots in use 0 to 8
+     - check code 0 to 9, slots in use before the push 0 to 8
      - random runs (malformed, queue-full and idle-abort segments),
-       ``dir_push_refusals``, ``conv3x3_queue_full``
+       ``dir_push_refusals``, ``push_checks``, ``push_check_order``,
+       ``conv3x3_queue_full``
    * - ``record_cg``, at every record
      - cause 0 to 6, saturation count zero or not
-     - random runs (error and abort segments), ``dir_flat``
+     - random runs (error and abort segments), ``dir_flat``, the error and
+       abort cases
    * - ``read_cg``, at every AR handshake
      - burst length (1, 2 to 31, 32), reads outstanding (1, 2 to 8, 9 to 15,
-       16), burst ending on a 4 KiB boundary
-     - random runs, performance cases
+       16), burst ending on a 4 KiB boundary or not
+     - random runs, most layer cases
    * - ``write_cg``, at every AW handshake
      - burst length (1, 2 to 63, 64), writes outstanding (1, 2 to 7, 8),
-       burst ending on a 4 KiB boundary
-     - random runs (64 beats from the dense 32-row outputs), performance
-       cases
+       burst ending on a 4 KiB boundary or not
+     - random runs (64 beats from the dense 32-row outputs), most layer cases
    * - ``strobe_cg``, at every W beat
      - no strobe, partial strobe, full strobe
      - random runs, unaligned cases, abort and error cases
    * - ``response_cg``, at every last R beat and B response
      - OKAY, SLVERR, DECERR
-     - random runs (error segments), ``dir_flat``
-   * - ``event_cg``
+     - random runs (error segments), ``dir_flat``, the error cases
+   * - ``event_cg``, at an abort or a reset from the stimulus or a directed
+       test
      - abort while idle, while reading, inside a write burst, reset in
        traffic
-     - random runs (abort, idle-abort and reset segments),
-       ``dir_abort_write``, ``dir_reset_mid``
+     - random runs (abort, idle-abort and reset segments), the abort cases,
+       ``dir_reset_mid``
+
+In the merged data an array bin is numbered from zero, so ``refused[0]`` to
+``refused[8]`` are check codes 1 to 9, and ``depth[N]`` is N slots in use.
+Slots in use are the testbench's count of accepted layers whose records it
+has not yet popped, taken before the push, so eight slots go with a refusal
+by check 2.
+
+The event bins describe the bus when the ``CTRL`` write starts, as the AXI
+monitor sees it. An abort counts as inside a write burst when a burst has
+sent some but not all of its beats, as while reading when a read burst is
+outstanding, and as idle when no AXI transaction is outstanding. An abort
+while only B responses are outstanding is not sampled. No bin is an abort
+while the array computes, because the array's state is not visible at the
+ports and the model is not timed. The testbench's slot count does tell an
+abort with layers in flight on a quiet bus from one with no layer in flight,
+but the hook passes only the kind, so both count as idle.
+``oldest_abort_over_younger_error`` reaches the idle bin with its oldest
+layer still in flight.
+``dir_abort_write`` was counted as an abort while reading on seeds 2, 3 and
+10 and not counted on seed 1, so it is not relied on for the bin of an abort
+inside a write burst. A reset counts when a layer is pending or an AXI
+transaction is outstanding.
+
+A coverage run of 84 cases hit all 121 declared bins, and the 82 of them
+other than ``rand_s1`` and ``rand_s2`` hit every bin on their own. The run held
+every case named in this section and in the corner-case table, the
+``abort_complete`` cases, and seeds of the directed tests: 1, 2 and 10 to 12
+of ``dir_flat``, 1 to 3 and 10 of ``dir_abort_write``, 1 and 10 of
+``dir_reset_mid``, and 1 of ``dir_push_refusals`` and
+``dir_push_after_error``. For the bins that few cases reach, the table names
+the cases that reached them, leaving out the random runs and ``dir_flat``.
+Layer bins were also computed from the descriptors of every case file, which
+found no further case for them. Bus and event bins were measured only on the
+cases of the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bin
+     - Cases
+   * - width 1, height 1
+     - ``conv3x3_map1x1_pad``, with width 1 also ``conv1x1_width1_c400`` and
+       ``hazard_params_from_output``
+   * - width 64 to 511
+     - ``map_extremes``
+   * - input channels 1
+     - ``dw_channel_counts``, ``dir_push_refusals``
+   * - input channels 2 to 3
+     - ``conv3x3_shift0``, ``conv3x3_random_s103``, ``dir_push_refusals``,
+       ``dir_abort_write`` (seed 2)
+   * - input channels 36
+     - ``conv1x1_single_pass_groups``
+   * - input channels 1024
+     - ``conv1x1_cin1024``, ``conv3x3_cin1024``, ``conv3x3_cin1024_maxmag``
+   * - 64 output-channel groups
+     - ``conv3x3_groups64``
+   * - 3×3 without padding
+     - ``stride2_even_nopad``, ``push_empty_output``, ``conv3x3_random_s102``,
+       ``dir_abort_write`` (seed 1)
+   * - depthwise without padding
+     - ``dw_nopad``, ``dir_reset_mid`` (seed 10)
+   * - ``odd_right_pad_cp``
+     - the cases of the corner-case table
+   * - check code 1
+     - ``dir_push_refusals``, ``dir_push_after_error``
+   * - check code 2, eight slots in use
+     - ``conv3x3_queue_full``, ``dir_push_refusals``
+   * - write burst of 64 beats
+     - ``abort_write_burst``, ``abort_write_burst_late``, ``map_extremes``
+   * - W beat with no strobe
+     - ``abort_write_burst``, ``abort_write_burst_late``,
+       ``push_after_abort``, ``chain_abort_in_burst``,
+       ``cancel_abort_write_two``, ``dir_abort_write``
+   * - abort while idle
+     - ``abort_idle``, ``dir_push_refusals``,
+       ``oldest_abort_over_younger_error``, ``abort_complete_one_856`` to
+       ``_858``
+   * - abort while reading
+     - ``abort_chain_consumer``, ``abort_dw_interleaved``, ``dir_abort_write``
+   * - abort inside a write burst
+     - ``abort_write_burst``, ``abort_write_burst_late``,
+       ``push_after_abort``, ``chain_abort_in_burst``, ``cancel_abort_write``,
+       ``cancel_abort_write_two``
+   * - reset in traffic
+     - ``chain_reset_mid``, ``dir_reset_mid``
 
 Verilator ignores ``binsof``, so a cross cannot exclude bins. Pairs that the
 specification makes impossible are therefore left out by sampling one
 combined value with a bin for each possible pair instead of a cross. Only
 kernel with padding needs this. A 1×1 layer with some or all padding is
 refused by push check 6, so it never reaches ``layer_cg``, and those two pairs
-are not declared.
+are not declared. The corner-case bins are single bins for the same reason.
 
 Known failures
 --------------

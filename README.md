@@ -373,6 +373,11 @@ The RTL output of every accuracy layer is compared byte for byte with the
 reference model by the testbench, and the model's output is compared with
 onnxruntime.
 
+`make soak` last ran on commit f77660a with `JOBS=2`, 120 seeds at full size
+from seed 5000 (3,114 descriptors, 28 minutes) and 80 seeds of the reduced
+configuration from seed 7000 (2,093 descriptors, 10 minutes). Every seed
+passed.
+
 Formal proofs (`make formal`) are bounded except three. The DMA read task
 reaches 11 steps, enough for a two-row request with a burst per row to be
 accepted, read and stored to its last word (step 10). The write task reaches

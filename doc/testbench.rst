@@ -212,14 +212,18 @@ partial depthwise group are random bytes.
        ``ERR_STATUS``, ``ERR_LAYER`` and the drain are checked, and a new
        layer runs after the error is cleared.
    * - ``push_after_error``
-     - Three layers pushed with long latencies. When 16 reads and 8 writes
-       are outstanding and the oldest read belongs to a later layer, that read
-       is answered with SLVERR or DECERR, and B responses are held until it is
-       taken. A push while draining must be refused with check 1. As soon as
-       ``ERR_STATUS`` reads nonzero it is cleared and the staged layer is
-       pushed at once (odd seeds first check ``ERR_LAYER``, ``ERR_ADDR``,
-       ``IRQ_STATUS`` and ``STATUS``). The records, the bytes of the earlier
-       layer and the new layer are checked.
+     - Three layers pushed with long latencies. Every B response is held,
+       and once 8 writes are outstanding the oldest read of a later layer is
+       held as well, until 16 reads are outstanding. That read is then
+       answered with SLVERR or DECERR, and B responses are held until it is
+       taken. When the limits are not full after 50,000 cycles of holding,
+       the latencies return to normal and the test waits up to 350,000 more
+       cycles for the same state to come about by itself. A push while
+       draining must be refused with check 1. As soon as ``ERR_STATUS``
+       reads nonzero it is cleared and the staged layer is pushed at once
+       (odd seeds first check ``ERR_LAYER``, ``ERR_ADDR``, ``IRQ_STATUS`` and
+       ``STATUS``). The records, the bytes of the earlier layer and the new
+       layer are checked.
    * - ``flat``
      - Random layers back to back (``+layers=N``, 5 by default). Most seeds
        plant one fault in one layer (illegal weight code, malformed record,

@@ -162,8 +162,10 @@ table names only the cases that aim at a feature.
    * - Layers pushed after an abort in mid-layer or inside a write burst,
        reading and writing the tensors of the aborted layers
      - random runs (resume segments)
-   * - Saturation counts of failed and cancelled layers
-     - every error and abort case, random runs
+   * - Saturation counts of failed and cancelled layers, against bounds
+       (see "Failed and cancelled layers")
+     - every error and abort case, random runs, ``dir_flat``,
+       ``dir_abort_write``, ``dir_push_after_error``
    * - Chained layers, reads that wait for acknowledged writes
      - ``conv3x3_chain``, ``conv3x3_chain_last_slot``, ``conv3x3_queue_full``
    * - Writes that wait for an older layer's reads
@@ -250,25 +252,46 @@ tensors that the aborted layers were using, so a consumer that read its
 producer's output too early would see the values left by the abort. Their
 outputs are compared byte for byte with the model at the end of the run.
 
-The saturation count of a failed or cancelled layer depends on how far it
-ran, so it is checked against two bounds:
+The saturation count of a failed or cancelled layer is not checked exactly,
+because the specification does not give it exactly. Its section "Completion
+records and interrupts" says that the counts of these layers cover what ran
+before the drain and depend on timing. Its section "Arithmetic" fixes the
+outputs that can count, but nothing states whether an output taken from a
+partial accumulator at the drain is counted. The testbench therefore checks
+two bounds:
 
 * It must be zero when ``REC_BUSY`` is zero, because no beat of the layer
   entered the array.
 * It must not exceed the count of the layer's full run, computed by the model
   as if every earlier layer of its segment had written its whole output. An
-  output that was finished before the drain holds its full-run value, because
-  read data that gets an error response is still the memory's data and a
-  consumer reads only rows that its producer has written. Output channels
-  with an illegal weight code in their group, or with a malformed record, may
-  count every output position (Ho·Wo per channel, or 4·Ho·Wo with pooling).
+  output channel with an illegal code in its own lane of any weight block,
+  or with a malformed record, may count every output position (Ho·Wo, or
+  4·Ho·Wo with pooling), because the specification gives no value for its
+  outputs. A code of lane l weighs only output channel l of its group, so
+  the other channels of the group keep their full-run count.
 
-The random runs give this bound in the count field of the failed layer's
-``record`` line and the full-run count in ``record_abort``. The directed error
-cases use records that saturate no output, so their bound is zero. The
-generator gives a cancelled layer that reads a failed layer's output the
-count of its run on that layer's whole output, which is zero in these cases
-as well.
+The second bound rests on two assumptions that the specification neither
+states nor rules out. A counted output is taken to hold its full-run value,
+so an output counted from a partial accumulator could exceed the bound. A
+consumer is taken to finish no output from bytes whose write got an error
+response, which the memory model leaves unchanged. Read data that gets an
+error response is still the memory's data and adds no assumption. A record
+that breaks only this bound must be judged against these two points before
+it is reported as a design fault.
+
+The directed tests ``flat``, ``abort_write`` and ``push_after_error`` check
+the same bounds without either assumption. Their inputs hold only the zero
+point, so a partial accumulator equals the whole one, and no layer reads
+another layer's output. Their bound is the full-run count, with every
+output position counted for the channel of a planted illegal code or
+malformed record.
+
+The random runs give the bound in the count field of the failed layer's
+``record`` line and the full-run count in ``record_abort``. The generated
+error cases use records that saturate no output, so their bound is zero
+apart from the output positions of the channels of an illegal code or a
+malformed record. The generator gives a cancelled layer that reads a failed
+layer's output the bound of its run on that layer's whole output.
 
 Performance targets
 -------------------

@@ -300,7 +300,8 @@ class Layer:
     refused: int = 0
     tensor: np.ndarray = None
     notes: list = field(default_factory=list)
-    # saturation count with every earlier layer's whole output in memory
+    # saturation count with every earlier layer's whole output in memory, every output of a
+    # channel with an illegal code or a malformed record counted
     full_saturated: int = 0
 
 
@@ -532,8 +533,12 @@ class Generator:
             if "from_output" not in param_spec:
                 memory.write(desc.param_base, bytes(table))
 
-        result = model.run_layer(desc, self.scratch)
-        layer.full_saturated = result.saturated
+        data = model.read_layer(desc, self.scratch)
+        result = model.compute_layer(desc, data)
+        tainted = model.tainted_channels(desc, self.scratch, data)
+        layer.full_saturated = int(
+            np.where(tainted, model.output_positions(desc), result.channel_saturated).sum()
+        )
         model.write_tensor(
             self.scratch, desc.out_base, desc.out_ch_pitch, desc.out_row_pitch, result.output
         )
@@ -758,6 +763,8 @@ class Generator:
                 raise ValueError(
                     f"tag {record.tag:x} fails but would saturate, so its count is unknown"
                 )
+            elif record.cause != model.CAUSE_OK:
+                count += record.tainted
             lines.append(f"record {record.tag:x} {record.cause} {count}")
         for count in case.get("error_bursts", []):
             lines.append(f"error_bursts {count}")

@@ -775,6 +775,29 @@ def run_layer(desc, memory):
     return compute_layer(desc, read_layer(desc, memory))
 
 
+def output_positions(desc):
+    """Outputs per channel that count towards the saturation count."""
+    out_height, out_width = desc.output_shape()
+    if desc.pool:
+        return 4 * out_height * out_width
+    return out_height * out_width
+
+
+def tainted_channels(desc, memory, data):
+    """Output channels whose outputs are undefined: an illegal code in their lane or a malformed
+    record. A code of lane l only weighs terms of output channel l of its group."""
+    tainted = np.array(data.malformed, dtype=bool)
+    blob = np.frombuffer(memory.read(desc.wgt_base, desc.weight_bytes()).tobytes(), dtype="<u2")
+    legal = codes_legal(blob.astype(np.int64))
+    lane_codes = desc.block_bytes() // (2 * desc.lanes)
+    per_lane = legal.reshape(desc.groups(), desc.chunks(), desc.lanes, lane_codes).all(axis=(1, 3))
+    for group, lane in zip(*np.nonzero(~per_lane)):
+        channel = group * desc.lanes + lane
+        if channel < len(tainted):
+            tainted[channel] = True
+    return tainted
+
+
 # engine
 
 
@@ -817,9 +840,11 @@ class Record:
     saturated: int
     # every cause the layer could report, when it has more than one error
     causes: tuple = ()
-    # a failed or cancelled layer counts only what ran, which is known only
-    # when the whole layer would saturate nothing
+    # a failed or cancelled layer counts only what ran, which is bounded only
+    # when no output outside the tainted channels would saturate
     exact: bool = True
+    # outputs of channels with an illegal code or a malformed record, which may all count
+    tainted: int = 0
 
 
 @dataclass
@@ -885,10 +910,13 @@ class Engine:
             tag = desc.tag_value
             if failed:
                 try:
-                    saturated = run_layer(desc, self.memory).saturated
+                    data = read_layer(desc, self.memory)
+                    tainted = tainted_channels(desc, self.memory, data)
+                    exact = not compute_layer(desc, data).channel_saturated[~tainted].any()
+                    tainted = int(tainted.sum()) * output_positions(desc)
                 except KeyError:
-                    saturated = -1
-                record = Record(tag, CAUSE_CANCELLED, 0, exact=saturated == 0)
+                    exact, tainted = False, 0
+                record = Record(tag, CAUSE_CANCELLED, 0, exact=exact, tainted=tainted)
                 completions.append(Completion(desc, record))
                 continue
 
@@ -899,14 +927,15 @@ class Engine:
             result = compute_layer(desc, data)
             if causes:
                 failed = True
+                tainted = tainted_channels(desc, self.memory, data)
                 self.err_status |= ERR_BIT[causes[0]]
                 record = Record(
                     tag,
                     causes[0],
                     0,
                     tuple(causes),
-                    # a malformed record stops the layer before it is used
-                    exact=not result.channel_saturated[~np.array(data.malformed)].any(),
+                    exact=not result.channel_saturated[~tainted].any(),
+                    tainted=int(tainted.sum()) * output_positions(desc),
                 )
                 completions.append(Completion(desc, record))
                 continue

@@ -64,25 +64,6 @@ def estimate_cycles(desc):
     return beats + words
 
 
-def output_positions(desc):
-    """Outputs per channel that count towards the saturation count."""
-    out_height, out_width = desc.output_shape()
-    if desc.pool:
-        return 4 * out_height * out_width
-    return out_height * out_width
-
-
-def tainted_channels(desc, memory, data):
-    """Output channels whose outputs are undefined: an illegal code or a malformed record."""
-    tainted = np.array(data.malformed, dtype=bool)
-    blob = np.frombuffer(memory.read(desc.wgt_base, desc.weight_bytes()).tobytes(), dtype="<u2")
-    legal = model.codes_legal(blob.astype(np.int64))
-    per_group = legal.reshape(desc.groups(), -1).all(axis=1)
-    for group in np.flatnonzero(~per_group):
-        tainted[group * desc.lanes : (group + 1) * desc.lanes] = True
-    return tainted
-
-
 def saturation_bounds(accepted, memory):
     """Largest saturation count of each layer when every earlier layer wrote its output.
 
@@ -95,8 +76,8 @@ def saturation_bounds(accepted, memory):
     for desc in accepted:
         data = model.read_layer(desc, memory)
         result = model.compute_layer(desc, data)
-        tainted = tainted_channels(desc, memory, data)
-        counts = np.where(tainted, output_positions(desc), result.channel_saturated)
+        tainted = model.tainted_channels(desc, memory, data)
+        counts = np.where(tainted, model.output_positions(desc), result.channel_saturated)
         bounds.append(int(counts.sum()))
         model.write_tensor(
             memory, desc.out_base, desc.out_ch_pitch, desc.out_row_pitch, result.output

@@ -1,4 +1,7 @@
 class gw_tb_directed;
+  // cycles for which push_after_error holds responses to fill both outstanding limits
+  localparam int SteerCycles = 50_000;
+
   gw_tb_env env;
   gw_tb_rng rng;
   gw_tb_layer layers[$];
@@ -54,7 +57,7 @@ class gw_tb_directed;
     env.board.allow(layer.out_base, layer.out_last());
     record.tag = layer.tag;
     record.cause = cause;
-    record.saturated = -1;
+    record.saturated = layer.saturation_bound();
     env.board.records.push_back(record);
   endfunction
 
@@ -599,12 +602,13 @@ class gw_tb_directed;
     // either layer may have completed before the abort reached it
     env.read(env.RegRecInfo, value);
     expect_record(first.tag, value[19:16] == 0 ? gw_tb_env::CauseOk : gw_tb_env::CauseAbort,
-                  value[19:16] == 0 ? first.saturation_count() : -1);
+                  value[19:16] == 0 ? first.saturation_count() : first.saturation_bound());
     env.collect(0);
     env.read(env.RegRecInfo, value);
     expect_record(second.tag, value[19:16] == 0 ? gw_tb_env::CauseOk :
                   env.board.records[0].cause == 0 ? gw_tb_env::CauseAbort :
-                  gw_tb_env::CauseCancelled, value[19:16] == 0 ? second.saturation_count() : -1);
+                  gw_tb_env::CauseCancelled,
+                  value[19:16] == 0 ? second.saturation_count() : second.saturation_bound());
     env.collect(0);
     env.expect_read(env.RegErrStatus, 32'h20, "ERR_STATUS after the abort");
     if (env.board.records[0].cause == 0) check_output(first);
@@ -629,11 +633,15 @@ class gw_tb_directed;
     int failing = -1;
     int read_max = env.monitor.read_outstanding_max;
     int write_max = env.monitor.write_outstanding_max;
+    int rd_min;
+    int rd_max;
     int wr_min;
     int wr_max;
     bit [1:0] resp = rng.coin() ? 2'b10 : 2'b11;
     int cause = resp == 2'b10 ? gw_tb_env::CauseSlverr : gw_tb_env::CauseDecerr;
     bit check_first = env.plan.seed[0];
+    bit steering = 1;
+    gw_tb_burst held;
     longint start;
     env.reset(rng.range(2, 12));
     env.write(env.RegIrqEnable, 32'h3);
@@ -643,6 +651,8 @@ class gw_tb_directed;
     env.plan.rd_latency_max = 300;
     env.plan.wr_latency_min = 250;
     env.plan.wr_latency_max = 400;
+    rd_min = env.plan.rd_latency_min;
+    rd_max = env.plan.rd_latency_max;
     wr_min = env.plan.wr_latency_min;
     wr_max = env.plan.wr_latency_max;
 
@@ -673,30 +683,45 @@ class gw_tb_directed;
     end
     foreach (layers[i]) push(layers[i]);
 
-    // wait for full limits with the head read owned by a later layer and not yet answered
+    // Hold every B response, and with 8 writes out hold the oldest read of a later layer, so
+    // that both limits fill however the block paces its requests. Without full limits by the
+    // end of the hold, latencies go back to normal and the limits must fill on their own.
     start = env.cycle;
+    env.plan.wr_latency_min = 1_000_000;
+    env.plan.wr_latency_max = 1_000_000;
     while (failing < 0 && env.cycle - start < 400000) begin
       env.wait_cycles(1);
-      if (env.monitor.reads_outstanding != read_max || env.monitor.writes_outstanding != write_max)
-        continue;
-      if (env.axi.rvalid || env.axi.bvalid || env.axi.reads.size() == 0) continue;
-      if (env.axi.reads[0].done != 0) continue;
-      for (int i = 1; i < 3; i++) begin
-        bit [31:0] address = env.axi.reads[0].address;
-        bit [31:0] last = address + 32'(16 * env.axi.reads[0].beats - 1);
-        if ((last >= layers[i].in_base && address <= layers[i].in_last()) ||
-            (last >= layers[i].wgt_base &&
-             address <= layers[i].wgt_base + 32'(layers[i].wgt_bytes() - 1)) ||
-            (last >= layers[i].param_base &&
-             address <= layers[i].param_base + 32'(layers[i].param_bytes() - 1)))
-          failing = i;
+      if (steering && env.cycle - start >= SteerCycles) begin
+        steering = 0;
+        env.plan.wr_latency_min = wr_min;
+        env.plan.wr_latency_max = wr_max;
+        foreach (env.axi.responses[i])
+          if (env.axi.responses[i].ready > env.cycle + wr_max)
+            env.axi.responses[i].ready = env.cycle + longint'(rng.range(wr_min, wr_max));
+        if (held != null) held.ready = env.cycle + longint'(rng.range(rd_min, rd_max));
+        gw_tb_log::info($sformatf("%0d reads and %0d writes out after %0d cycles of holding",
+                                  env.monitor.reads_outstanding, env.monitor.writes_outstanding,
+                                  SteerCycles));
+        held = null;
       end
+      if (env.axi.rvalid || env.axi.bvalid || env.axi.reads.size() == 0) continue;
+      if (env.axi.reads[0].done != 0 || later_read(env.axi.reads[0]) < 0) continue;
+      if (steering && held == null && env.monitor.writes_outstanding == write_max) begin
+        held = env.axi.reads[0];
+        held.ready = env.cycle + 1_000_000;
+        gw_tb_log::info($sformatf("read at %08h held with %0d reads and %0d writes out",
+                                  held.address, env.monitor.reads_outstanding,
+                                  env.monitor.writes_outstanding));
+      end
+      if (env.monitor.reads_outstanding == read_max && env.monitor.writes_outstanding == write_max)
+        failing = later_read(env.axi.reads[0]);
     end
     if (failing < 0) begin
       gw_tb_log::error($sformatf("never %0d reads and %0d writes out with a later read first",
                                  read_max, write_max));
       env.finish();
     end
+    if (held != null) held.ready = env.cycle + 1;
 
     // answer the head read with an error and hold every B response until it is taken
     failing_burst = env.axi.reads[0];
@@ -714,7 +739,8 @@ class gw_tb_directed;
         expect_record(layers[i].tag, gw_tb_env::CauseOk, layers[i].saturation_count());
       end else begin
         env.board.forget(layers[i].out_base, layers[i].out_last());
-        expect_record(layers[i].tag, i == failing ? cause : gw_tb_env::CauseCancelled, -1);
+        expect_record(layers[i].tag, i == failing ? cause : gw_tb_env::CauseCancelled,
+                      layers[i].saturation_bound());
       end
     end
     while (failing_burst.done == 0) env.wait_cycles(1);
@@ -788,6 +814,21 @@ class gw_tb_directed;
     for (int i = 0; i < failing; i++) check_output(layers[i]);
     env.conclude();
   endtask
+
+  // index of the later layer of push_after_error whose ranges a read touches, or -1
+  function int later_read(gw_tb_burst burst);
+    bit [31:0] address = burst.address;
+    bit [31:0] last = address + 32'(16 * burst.beats - 1);
+    int owner = -1;
+    for (int i = 1; i < 3; i++)
+      if ((last >= layers[i].in_base && address <= layers[i].in_last()) ||
+          (last >= layers[i].wgt_base &&
+           address <= layers[i].wgt_base + 32'(layers[i].wgt_bytes() - 1)) ||
+          (last >= layers[i].param_base &&
+           address <= layers[i].param_base + 32'(layers[i].param_bytes() - 1)))
+        owner = i;
+    return owner;
+  endfunction
 
   // reset that starts in the wait states of a push of the staged layer and holds the access and
   // the AXI inputs active

@@ -39,6 +39,8 @@ class gw_tb_layer;
   // failure to plant, one of the error causes or zero for none
   int fault;
   bit [31:0] fault_address;
+  int code_fault_channel = -1;
+  int record_fault_channel = -1;
 
   function int kernel_size();
     return kernel == 1 ? 1 : 3;
@@ -171,6 +173,7 @@ class gw_tb_layer;
     if (fault == 1) begin
       bad_block = rng.range(0, groups * chunks - 1);
       bad_index = rng.range(0, codes - 1);
+      code_fault_channel = 16 * (bad_block / chunks) + bad_index / (kernel == 2 ? 9 : 36);
     end
     for (int group = 0; group < groups; group++) begin
       for (int chunk = 0; chunk < chunks; chunk++) begin
@@ -260,6 +263,7 @@ class gw_tb_layer;
   function void fill_params(gw_tb_mem memory, gw_tb_rng rng);
     int records = groups * 16;
     int bad_channel = fault == 2 ? rng.range(0, out_channels - 1) : -1;
+    record_fault_channel = bad_channel;
     params = new[records];
     value = new[records];
     saturates = new[records];
@@ -298,6 +302,15 @@ class gw_tb_layer;
   function longint saturation_count();
     longint count;
     for (int c = 0; c < out_channels; c++) if (saturates[c]) count++;
+    return count * (pool ? 4 : 1) * out_height * out_width;
+  endfunction
+
+  // Every term is zero, so an output that ran holds its full-run value even from a partial
+  // accumulator. Only the channel of an illegal code or a malformed record can count more.
+  function longint saturation_bound();
+    longint count;
+    for (int c = 0; c < out_channels; c++)
+      if (saturates[c] || c == code_fault_channel || c == record_fault_channel) count++;
     return count * (pool ? 4 : 1) * out_height * out_width;
   endfunction
 

@@ -604,8 +604,15 @@ yet built, or a weakness found by review. Failing cases are also listed in
 - Test gaps known from writing the tests: `ERR_ADDR` is checked exactly only
   where one burst got an error response, because with several the
   specification lets it hold any of them. The saturation count of a failed or
-  cancelled layer is checked against a bound that assumes no partial
-  accumulator and no write with an error response is counted. The early-push
-  test relies on the design reaching 16 reads and 8 writes outstanding with a
-  later layer's read first, which it did on every seed tried, and fails with a
-  message when it does not.
+  cancelled layer is checked against bounds, not exactly, because the
+  specification leaves it to timing and does not say whether an output taken
+  from a partial accumulator counts. In the random runs and the generated
+  cases the upper bound assumes that it does not, and that no consumer
+  finishes an output from bytes whose write got an error response (test plan,
+  section "Failed and cancelled layers"). `dir_flat`, `dir_abort_write` and
+  `dir_push_after_error` check it without these assumptions, because their
+  inputs hold only the zero point. The early-push test
+  (`dir_push_after_error`) holds B responses and a later layer's oldest read
+  to fill both outstanding limits, but it still needs the design to have 16
+  reads and 8 writes outstanding at once, which the specification allows and
+  does not require, and it fails with a message when they are not.

@@ -127,27 +127,36 @@ their engine meaning unless the table says otherwise.
        ``-`` for SLVERR and DECERR records, whose counts the specification
        leaves open. An OK record also gets ``-`` when its descriptor reads
        bytes that an earlier failed, aborted or lost descriptor left open,
-       and its output is then a ``may_write`` range.
-   * - ``record_abort TAG SAT``
+       and its output is then a ``may_write`` range. CAUSE can be ``3/4``
+       for a descriptor that meets both an SLVERR and a DECERR range, and
+       either cause is then accepted.
+   * - ``record_abort TAG SAT [CAUSES]``
      - The next record belongs to a descriptor that an abort can reach. It
        is OK with count SAT (decimal), ABORTED with any count, or CANCELLED
-       with count zero. Within the run of ``record_abort`` lines before a
-       ``wait_idle`` the causes never go back in the order OK, ABORTED,
-       CANCELLED.
+       with count zero. SAT is ``-`` when the descriptor or one ahead of it
+       in the run meets an error range, and the record must then not be OK.
+       CAUSES (3, 4 or ``3/4``) are those of the descriptor's own error
+       ranges, which it can take instead of ABORTED when the error response
+       meets the abort. Within the run of ``record_abort`` lines before a
+       ``wait_idle`` the records read as OK, ABORTED, at most one such
+       failing record, and CANCELLED, in that order.
    * - ``errors STATUS DESC ADDR``
      - ``ERR_STATUS``, ``ERR_DESC`` and ``ERR_ADDR`` when the block is idle
        at the next ``wait_idle`` or at the end, before the testbench clears
-       them. ADDR is a number, or ``burst`` for the address of a burst that
-       got an error response since the last ``wait_idle`` (exactly that
-       address when only one burst did). The line stands in the sequence
-       before its ``wait_idle``.
+       them. STATUS and DESC can each give two values joined by a slash,
+       which are accepted in pairs (``8/10 30105/40105``). ADDR is a number,
+       or ``burst`` for the address of a burst of the descriptor named by
+       ``ERR_DESC`` whose response matches the cause in ``ERR_DESC``. The
+       line stands in the sequence before its ``wait_idle``.
    * - ``errors_abort``
      - The same registers after an abort whose reach depends on timing,
-       placed after the abort. When every record of the ``record_abort`` run
-       is OK, ``ERR_STATUS`` must be zero. Otherwise ``ERR_STATUS`` must be
-       0x20, ``ERR_DESC`` must hold the tag of the first record that is not
-       OK, with cause 5 when that record is ABORTED, and ``ERR_ADDR`` must be
-       zero.
+       placed after the abort. They follow the records of the
+       ``record_abort`` run. With a failing record, ``ERR_STATUS`` must hold
+       the bit of its cause, ``ERR_DESC`` its tag and cause, and
+       ``ERR_ADDR`` one of its bursts whose response matches that cause.
+       Otherwise ``ERR_DESC`` must hold the tag of the first ABORTED record
+       with cause 5, or zero when there is none, and ``ERR_ADDR`` must be
+       zero. ``ERR_STATUS.ABORT`` is checked as described in "Checks".
    * - ``error_bursts N``
      - The next SLVERR or DECERR record must find exactly N bursts with an
        error response since the last ``wait_idle`` (decimal).
@@ -206,14 +215,15 @@ idle abort is not followed by a refusal with check 1. The ``keep`` form of
 abort that finds descriptors pending and the next ``wait_idle``, because
 whether the drain refuses that push depends on timing.
 
-The generator refuses a case in which an abort at an open time can reach a
-descriptor with an error range, because an error response can then arrive
-during the abort drain, whose outcome the specification does not give. It
-also refuses an abort that finds the CANCELLED records of an error drain
-still owed, because whether it sets ``ERR_STATUS.ABORT`` depends on timing,
-and an abort group whose descriptor reads bytes that a failed, aborted or
-lost descriptor left open, because ``record_abort`` needs the count of an OK
-record.
+An abort at an open time can reach a descriptor with an error range. Its
+response can then come before the abort, during the abort drain or never,
+so the generator writes ``-`` and the causes of its ranges on its
+``record_abort`` line, and ``-`` on the lines behind it. The generator
+refuses an abort that finds the CANCELLED records of an error drain still
+owed, because the testbench would have to tell the drain's records from the
+abort's, and an abort group whose descriptor reads bytes that a failed,
+aborted or lost descriptor left open, because ``record_abort`` needs the
+count of an OK record.
 
 The generator takes the read bursts of a descriptor to cover the 16-byte
 words of its input rows and its write bursts those of its output rows, so
@@ -242,13 +252,31 @@ section "Checks") with these differences. A record is read from ``REC_INFO``,
 ``REC_SATURATED`` and ``REC_CYCLES`` and popped with ``REC_POP``. An OK record
 must have a nonzero ``REC_CYCLES``, a CANCELLED record a saturation count of
 zero, and a record with a count in its ``record`` line must match it exactly
-whatever its cause. The records of an abort must read as OK, ABORTED and
-CANCELLED records in that order, any number of each, and a descriptor that
-issued a read burst before the abort was written had started, so it must not
-get a CANCELLED record. The engine's check of ``ERR_STATUS``, ``ERR_DESC``
-and ``ERR_ADDR`` at a failing record is made for the first SLVERR or DECERR
-record between two waits for idle, and the ``errors`` and ``errors_abort``
-lines check them again when the block is idle.
+whatever its cause.
+
+The abort takes effect at the end of the cycle in which the write to
+``CTRL.ABORT`` has ``pready`` high, which the testbench sees at the APB port.
+A descriptor completes only after its last response, so an OK record of an
+abort group whose descriptor got an R or B response after the cycle that
+follows the abort fails the test. The records of an abort group must read as
+OK, ABORTED, at most one SLVERR or DECERR record of the descriptor's own
+ranges, and CANCELLED, in that order. A descriptor that issued a read burst
+before the abort was written had started, so it must not get a CANCELLED
+record unless a failing record comes before it. ``ERR_STATUS.ABORT`` must be
+set when a record of the group is ABORTED, when the group has no failing
+record and one that is not OK, or when any R or B response came after the
+abort took effect, because a descriptor was then pending. It must be clear
+when every record had been popped before the abort, and otherwise either
+value is accepted.
+
+At the first SLVERR or DECERR record between two waits for idle,
+``IRQ_STATUS.ERROR`` must be set, ``ERR_STATUS`` must hold the bit of its
+cause, and ``ABORT`` besides when an abort was written, ``ERR_DESC`` must
+hold its tag and cause, and ``ERR_ADDR`` must be the address of one of its
+bursts whose response matches that cause. The testbench takes the bursts
+and their responses from the R and B channels and gives each to the
+descriptors whose input or output words it covers. The ``errors`` and
+``errors_abort`` lines check the registers again when the block is idle.
 
 In a stimulus run every read burst must cover only 16-byte words that hold an
 input byte of a pushed descriptor, which is the engine's ``+read_words_check``
@@ -395,10 +423,9 @@ Every segment except a reset ends with ``wait_idle``. Tensors are allocated
 afresh with at least 48 bytes between them, so that no two tensors share a
 16-byte word and an error range touches the bursts of one descriptor only,
 except where a chain shares a tensor on purpose. Error bytes are always input
-or output element bytes, never gap bytes between rows. When the first
-descriptor of a segment that meets an error range also meets the second range,
-the second takes the response of the first, because that descriptor would
-otherwise fail with whichever response came first. Output pitches never let
+or output element bytes, never gap bytes between rows. In a chain one
+descriptor can meet both ranges, and when their responses differ its record
+can have either cause. Output pitches never let
 two output elements share a byte. Tags count the descriptors of a run, so each
 is unique.
 
@@ -477,7 +504,8 @@ x − ``ZX`` (SIGMOID and TANH) or from the number of maxima of its vector
        abort is written while ``STATUS.DRAINING`` is set after the error
        response. Once ``DRAINING`` falls, ``ERR_DESC`` must name the failing
        descriptor with its cause, ``ERR_STATUS`` must hold its bit and
-       ``ABORT``, and ``ERR_ADDR`` must be one of its error bursts. The
+       ``ABORT``, and ``ERR_ADDR`` must be one of its bursts whose response
+       matches that cause. The
        records are OK or ABORTED, the error cause, then CANCELLED.
    * - ``nlu_irq``
      - ``irq_done`` and ``irq_error`` against ``IRQ_STATUS`` and

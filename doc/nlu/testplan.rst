@@ -105,6 +105,9 @@ only the cases that aim at a feature.
    * - Abort in a write burst, with several descriptors running or queued
      - ``abort_in_write_burst``, ``abort_two_running``, ``abort_chain``,
        ``abort_queued``
+   * - An error response that can meet an abort drain, and one descriptor
+       with both SLVERR and DECERR ranges
+     - ``abort_meets_error``, ``slverr_decerr_one_desc``
    * - Softmax at 16-bit output over several groups, with a read error, an
        abort with descriptors queued, and readers of its output
      - ``softmax_s16_groups``, ``softmax_c16_groups``,

@@ -612,6 +612,8 @@ class Unit:
         self.err_desc = 0
         # None stands for the address of one failing burst
         self.err_addr = 0
+        # causes the logged descriptor can take, two where it met SLVERR and DECERR ranges
+        self.err_causes = ()
         self.err_check = 0
         self.irq_status = 0
         # an error drain cancels every later descriptor until ERR_STATUS is cleared
@@ -637,6 +639,7 @@ class Unit:
         if not self.err_status:
             self.err_desc = 0
             self.err_addr = 0
+            self.err_causes = ()
             self.failed = False
 
     def pop_records(self):
@@ -691,11 +694,13 @@ class Unit:
                 continue
             causes = error_causes(desc, errors)
             if causes:
+                # with both responses the cause is the first reported, so either is taken
                 self.failed = True
                 cause = causes[0]
                 self.err_status |= ERR_BIT[cause]
                 self.err_desc = tag | (cause << 16)
                 self.err_addr = None
+                self.err_causes = tuple(causes)
                 self.irq_status |= IRQ_ERROR
                 self.forget_output(desc)
                 completions.append(Completion(desc, Record(tag, cause, None),
@@ -705,47 +710,23 @@ class Unit:
         self.finish(completions)
         return completions
 
-    def run_abort(self):
+    def run_abort(self, errors=()):
         """Records of descriptors that an abort written at an open time can reach.
 
-        Each completion holds the OK outcome, which the descriptor has when it completes
-        before the abort; its output is open afterwards either way.
+        The descriptors ahead of the first one that meets an error range hold their OK
+        outcome, which they have when they complete before the abort, and their output is
+        open afterwards either way. That descriptor and every later one cannot complete. Each
+        holds ABORTED, with the causes of its own ranges, which an error response during the
+        drain can give it instead.
         """
-        completions = self.abort_ahead(self.pending)
-        self.pending = []
-        self.finish(completions)
-        return completions
-
-    def run_abort_after_error(self, errors):
-        """Records of an abort that takes effect during the error drain of a pending descriptor.
-
-        The descriptors ahead of the failing one hold their OK outcome, as in run_abort. The
-        failing one keeps its cause and every later one is CANCELLED. The abort sets its
-        ERR_STATUS bit beside the error's, and the error log names the failing descriptor.
-        """
-        failing = next((index for index, desc in enumerate(self.pending)
-                        if error_causes(desc, errors)), None)
-        if failing is None:
-            raise ValueError("no pending descriptor meets an error range")
-        ahead, desc, later = (self.pending[:failing], self.pending[failing],
-                              self.pending[failing + 1:])
-        self.pending = []
-        completions = self.abort_ahead(ahead)
-
-        causes = error_causes(desc, errors)
-        cause = causes[0]
-        tag = desc.tag_value
-        self.failed = True
-        self.err_status |= ERR_BIT[cause] | ERR_BIT[CAUSE_ABORTED]
-        self.err_desc = tag | (cause << 16)
-        self.err_addr = None
-        self.irq_status |= IRQ_ERROR
-        self.forget_output(desc)
-        completions.append(Completion(desc, Record(tag, cause, None), causes=tuple(causes)))
-
-        for desc in later:
+        first = next((index for index, desc in enumerate(self.pending)
+                      if error_causes(desc, errors)), len(self.pending))
+        completions = self.abort_ahead(self.pending[:first])
+        for desc in self.pending[first:]:
             self.forget_output(desc)
-            completions.append(Completion(desc, Record(desc.tag_value, CAUSE_CANCELLED, 0)))
+            completions.append(Completion(desc, Record(desc.tag_value, CAUSE_ABORTED, None),
+                                          causes=tuple(error_causes(desc, errors))))
+        self.pending = []
         self.finish(completions)
         return completions
 
@@ -772,6 +753,37 @@ class Unit:
         if completions:
             self.irq_status |= IRQ_DONE
         self.records.extend(completion.record for completion in completions)
+
+
+ABORT_RANK = {CAUSE_OK: 0, CAUSE_ABORTED: 1, CAUSE_SLVERR: 2, CAUSE_DECERR: 2,
+              CAUSE_CANCELLED: 3}
+
+
+def abort_group_allows(completions, causes, started=()):
+    """Whether the record causes of an abort group are an outcome that the specification gives.
+
+    The records read as OK, ABORTED, at most one failing descriptor with a cause of its own
+    ranges, and CANCELLED, in that order. Only a descriptor that run_abort could complete can
+    be OK. A descriptor that had started is CANCELLED only behind a failing one.
+    """
+    if len(causes) != len(completions):
+        return False
+    rank = 0
+    failed = False
+    for index, (completion, cause) in enumerate(zip(completions, causes)):
+        if cause not in ABORT_RANK or ABORT_RANK[cause] < rank:
+            return False
+        rank = ABORT_RANK[cause]
+        if cause == CAUSE_OK and completion.result is None:
+            return False
+        if rank == 2:
+            if failed or cause not in completion.causes:
+                return False
+            failed = True
+            rank = 3
+        if cause == CAUSE_CANCELLED and index in started and not failed:
+            return False
+    return True
 
 
 def merge_spans(spans):

@@ -136,7 +136,16 @@ class Expectation:
         if not self.aborted:
             self.account_all(unit.run(self.errors))
             address = "burst" if unit.err_addr is None else f"{unit.err_addr:x}"
-            self.sequence.append(f"errors {unit.err_status:x} {unit.err_desc:x} {address}")
+            status = f"{unit.err_status:x}"
+            desc = f"{unit.err_desc:x}"
+            # a descriptor that met SLVERR and DECERR ranges logs either cause
+            if len(unit.err_causes) > 1:
+                bus = unit.err_status & ~(model.ERR_BIT[model.CAUSE_SLVERR]
+                                          | model.ERR_BIT[model.CAUSE_DECERR])
+                tag = unit.err_desc & 0xFFFF
+                status = "/".join(f"{bus | model.ERR_BIT[cause]:x}" for cause in unit.err_causes)
+                desc = "/".join(f"{tag | cause << 16:x}" for cause in unit.err_causes)
+            self.sequence.append(f"errors {status} {desc} {address}")
         unit.pop_records()
         if not last:
             self.sequence.append("wait_idle")
@@ -159,21 +168,22 @@ class Expectation:
 
     def abort(self):
         unit = self.unit
-        # an abort that meets an error drain is specified, but at an open time the error
-        # response can also come during the abort drain, which is not
-        for desc in unit.pending:
-            if model.error_causes(desc, self.errors):
-                raise GenerationError(f"tag {desc.tag_value:x} meets an error range and an abort "
-                                      f"at an open time, and the specification does not give the "
-                                      f"cause of an error response during an abort drain")
-            if unit.failed:
-                raise GenerationError(f"tag {desc.tag_value:x} is cancelled by an error drain, "
-                                      f"and whether the abort comes before its record and sets "
-                                      f"ERR_STATUS.ABORT depends on timing")
-        completions = unit.run_abort()
+        if unit.failed:
+            raise GenerationError(f"tag {unit.pending[0].tag_value:x} is cancelled by an error "
+                                  f"drain, and whether the abort comes before its record and "
+                                  f"sets ERR_STATUS.ABORT depends on timing")
+        completions = unit.run_abort(self.errors)
         owned = []
         for completion in completions:
             desc = completion.desc
+            if completion.record.cause == model.CAUSE_ABORTED:
+                # at or behind an error range, so never OK
+                self.abort_spans.extend(model.output_spans(desc))
+                causes = "/".join(str(cause) for cause in completion.causes)
+                self.record_lines.append((self.push_index[id(desc)], f"record_abort "
+                                          f"{desc.tag_value:x} - {causes}".rstrip()))
+                self.counts["abort"] += 1
+                continue
             if completion.result is None:
                 raise GenerationError(f"tag {desc.tag_value:x} reads bytes that an earlier failed, "
                                       f"aborted or lost descriptor left open and meets an abort, "
@@ -226,13 +236,11 @@ class Expectation:
             self.counts["cancelled"] += 1
             count = "0"
         else:
-            if len(completion.causes) > 1:
-                raise GenerationError(f"tag {desc.tag_value:x} meets SLVERR and DECERR ranges, "
-                                      f"so its cause depends on timing")
             self.counts["failed"] += 1
             count = "-"
+        cause = "/".join(str(cause) for cause in completion.causes) or str(record.cause)
         self.record_lines.append((self.push_index[id(desc)],
-                                  f"record {record.tag:x} {record.cause} {count}"))
+                                  f"record {record.tag:x} {cause} {count}"))
 
     def check_bound(self, completion):
         desc = completion.desc

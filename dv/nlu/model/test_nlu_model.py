@@ -438,9 +438,9 @@ GRAMMAR = [
     r"desc" + rf" {HEX}" * 12,
     r"push_expect refused [1-9]( keep)?",
     r"hold_records|wait_idle|errors_abort",
-    rf"errors {HEX} {HEX} ({HEX}|burst)",
-    r"record [0-9a-f]{1,4} \d (\d+|-)",
-    r"record_abort [0-9a-f]{1,4} \d+",
+    rf"errors {HEX}(/{HEX})? {HEX}(/{HEX})? ({HEX}|burst)",
+    r"record [0-9a-f]{1,4} \d(/\d)? (\d+|-)",
+    r"record_abort [0-9a-f]{1,4} (\d+|- [34](/[34])?|-)",
     r"beat_cycles_max \d+ [0-9.]+ [RW]",
     r"beat_cycles \d+ [RW]",
     r"gap_max \d+ \d+ \d+ [RW]",
@@ -642,7 +642,7 @@ def test_chain_error_cancels_in_push_order():
     assert "errors 8 30000 burst" in stim
 
 
-def test_abort_during_an_error_drain():
+def abort_group(errors):
     memory = model.Memory()
     for index in range(4):
         memory.write(0x10000 + 0x100 * index, bytes(24))
@@ -650,32 +650,92 @@ def test_abort_during_an_error_drain():
     for index in range(4):
         unit.push(legal_desc(tag=index, in_base=0x10000 + 0x100 * index,
                              out_base=0x20000 + 0x100 * index))
-    errors = [model.ErrorRange(0x10205, 0x10205, "read", "decerr")]
-    completions = unit.run_abort_after_error(errors)
+    return unit, memory, unit.run_abort(errors)
 
-    # OK or ABORTED ahead of the failing descriptor, which keeps its cause
+
+def test_abort_meeting_an_error_range():
+    unit, memory, completions = abort_group([model.ErrorRange(0x10205, 0x10205, "read",
+                                                              "decerr")])
+
+    # the two ahead can complete, the failing one and the one behind cannot
     assert [c.record.cause for c in completions] == \
-        [model.CAUSE_OK, model.CAUSE_OK, model.CAUSE_DECERR, model.CAUSE_CANCELLED]
+        [model.CAUSE_OK, model.CAUSE_OK, model.CAUSE_ABORTED, model.CAUSE_ABORTED]
     assert [c.result is not None for c in completions] == [True, True, False, False]
-    assert completions[2].record.saturated is None and completions[3].record.saturated == 0
-    assert unit.err_status == model.ERR_BIT[model.CAUSE_DECERR] | model.ERR_BIT[model.CAUSE_ABORTED]
-    assert unit.err_desc == 2 | model.CAUSE_DECERR << 16 and unit.err_addr is None
-    assert unit.irq_status == model.IRQ_DONE | model.IRQ_ERROR
+    assert [c.causes for c in completions] == [(), (), (model.CAUSE_DECERR,), ()]
     assert not unit.pending and len(unit.records) == 4
     assert not memory.known(np.arange(0x20000, 0x20318)).any()
 
+    ok, aborted, decerr, cancelled = (model.CAUSE_OK, model.CAUSE_ABORTED, model.CAUSE_DECERR,
+                                      model.CAUSE_CANCELLED)
+    allowed = [
+        # the error before the abort, or during its drain with the cause
+        [ok, ok, decerr, cancelled],
+        [ok, aborted, decerr, cancelled],
+        [aborted, aborted, decerr, cancelled],
+        # the error during the drain with ABORTED, or no error response at all
+        [ok, ok, aborted, aborted],
+        [ok, aborted, aborted, cancelled],
+        [ok, ok, cancelled, cancelled],
+        [cancelled] * 4,
+    ]
+    refused = [
+        [ok, ok, ok, cancelled],
+        [ok, decerr, cancelled, cancelled],
+        [ok, ok, model.CAUSE_SLVERR, cancelled],
+        [ok, ok, decerr, aborted],
+        [aborted, ok, decerr, cancelled],
+        [ok, ok, cancelled, aborted],
+    ]
+    for causes in allowed:
+        assert model.abort_group_allows(completions, causes), causes
+    for causes in refused:
+        assert not model.abort_group_allows(completions, causes), causes
 
-def test_abort_with_an_error_range_at_an_open_time_is_refused():
-    from nlu_stim import GenerationError
+    # a started descriptor is CANCELLED only behind the failing one
+    assert model.abort_group_allows(completions, [ok, ok, decerr, cancelled], started={3})
+    assert not model.abort_group_allows(completions, [ok, ok, cancelled, cancelled],
+                                        started={3})
 
-    lines = ["seed 5", "error 10100 10100 read slverr", "# segment 4 count 2 delay 40"]
-    for tag in range(2):
+
+def test_abort_meeting_both_responses():
+    _, _, completions = abort_group([model.ErrorRange(0x10000, 0x10000, "read", "slverr"),
+                                     model.ErrorRange(0x20005, 0x20005, "write", "decerr")])
+    assert completions[0].causes == (model.CAUSE_SLVERR, model.CAUSE_DECERR)
+    for cause in (model.CAUSE_SLVERR, model.CAUSE_DECERR):
+        assert model.abort_group_allows(completions, [cause] + [model.CAUSE_CANCELLED] * 3)
+    assert not model.abort_group_allows(completions, [model.CAUSE_OK] * 4)
+
+
+def test_abort_with_an_error_range_at_an_open_time():
+    lines = ["seed 5", "error 10100 10100 read slverr", "# segment 4 count 3 delay 40"]
+    for tag in range(3):
         lines.append(f"mem {0x10000 + 0x100 * tag:x} {bytes(24).hex()}")
         lines.append(desc_line(legal_desc(tag=tag, in_base=0x10000 + 0x100 * tag,
                                           out_base=0x20000 + 0x100 * tag)))
     lines += ["abort_at 40", "wait_idle"]
-    with pytest.raises(GenerationError, match="error response during an abort drain"):
-        abort_stim(lines)
+    stim = abort_stim(lines)
+    records = [line for line in stim if line.startswith("record")]
+    assert records[1:] == ["record_abort 1 - 3", "record_abort 2 -"]
+    assert records[0].startswith("record_abort 0 ") and not records[0].endswith("-")
+    assert "errors_abort" in stim
+    assert not any(line.startswith(("out_ok 1 ", "out_ok 2 ")) for line in stim)
+    assert "may_write 20100 20117" in stim and "may_write 20200 20217" in stim
+
+
+def test_both_responses_give_either_cause():
+    import rand_expect
+
+    lines = ["seed 3", "# segment 3 count 3 delay 0", "error 10100 10100 read slverr",
+             "error 20105 20105 write decerr"]
+    for tag in range(3):
+        lines.append(f"mem {0x10000 + 0x100 * tag:x} {bytes(24).hex()}")
+        lines.append(desc_line(legal_desc(tag=tag, in_base=0x10000 + 0x100 * tag,
+                                          out_base=0x20000 + 0x100 * tag)))
+    lines.append("wait_idle")
+    stim, _ = rand_expect.expect(rand_expect.DrawnFile("\n".join(lines) + "\n"))
+    records = [line for line in stim if line.startswith("record")]
+    assert records == ["record 0 0 0", "record 1 3/4 -", "record 2 6 0"]
+    assert "errors 8/10 30001/40001 burst" in stim
 
 
 def test_abort_behind_a_finished_error_drain_is_refused():

@@ -105,6 +105,7 @@ class gw_nlu_tb_directed;
     bit [31:0] words[12];
     desc.pack(words);
     gw_tb_log::info(desc.describe());
+    if (env.perf.descs.size() <= pushed) env.perf.add(desc);
     env.push_desc(pushed++, words, 0);
   endtask
 
@@ -416,9 +417,9 @@ class gw_nlu_tb_directed;
     env.collect(1);
     if (env.record_of_desc[0].cause == gw_tb_env::CauseOk) check_output(first);
     if (env.record_of_desc[1].cause == gw_tb_env::CauseOk) check_output(second);
-    if (env.record_of_desc[1].cause == gw_tb_env::CauseOk)
-      env.expect_read(env.RegErrStatus, 32'h0, "ERR_STATUS after an abort that found nothing");
-    else env.expect_read(env.RegErrStatus, 32'h20, "ERR_STATUS after the abort");
+    env.read(env.RegErrStatus, value);
+    env.check_abort_status(value, 0, env.record_of_desc[1].cause != gw_tb_env::CauseOk,
+                           "after the abort");
 
     // ERR_DESC logs the first ABORTED record, and stays zero when none was aborted
     if (env.record_of_desc[0].cause == gw_tb_env::CauseAbort)
@@ -449,9 +450,7 @@ class gw_nlu_tb_directed;
     bit [31:0] logged;
     bit [31:0] status;
     bit [31:0] address;
-    bit [31:0] bursts[$];
     int cause = env.plan.seed[0] ? gw_tb_env::CauseDecerr : gw_tb_env::CauseSlverr;
-    int mark;
     int early;
     longint start;
     env.plan.rd_latency_min = 20;
@@ -483,7 +482,6 @@ class gw_nlu_tb_directed;
     expect_record(ahead.tag, CauseAbortGroup, steep_count(ahead));
     expect_record(failing.tag, cause, -1);
     expect_record(later.tag, gw_tb_env::CauseCancelled, 0);
-    mark = env.axi.error_addresses.size();
     push(ahead);
     push(failing);
     push(later);
@@ -528,11 +526,9 @@ class gw_nlu_tb_directed;
     if (status != ((32'h1 << cause) | 32'h20))
       gw_tb_log::error($sformatf("ERR_STATUS %02h after an abort in an error drain, expected %02h",
                                  status, (32'h1 << cause) | 32'h20));
-    for (int i = mark; i < env.axi.error_addresses.size(); i++)
-      bursts.push_back(env.axi.error_addresses[i]);
-    if (!(address inside {bursts}))
-      gw_tb_log::error($sformatf("ERR_ADDR %08h is no burst of %04h with an error response",
-                                 address, failing.tag));
+    if (!env.failing_burst(1, cause, address))
+      gw_tb_log::error($sformatf("ERR_ADDR %08h is no burst of %04h whose response is cause %0d",
+                                 address, failing.tag, cause));
 
     // OK or ABORTED ahead, the error cause, then CANCELLED
     env.collect(1);

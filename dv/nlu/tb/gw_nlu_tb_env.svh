@@ -7,12 +7,22 @@ class gw_nlu_tb_env extends gw_tb_env;
   gw_nlu_tb_perf perf;
 
   // records of the current abort group so far, and whether the segment's error state was read
-  int group_cause;
+  int group_rank;
   int group_aborted;
+  bit [15:0] group_aborted_tag;
+  bit group_failed;
+  bit [15:0] group_failed_tag;
+  int group_failed_cause;
+  int group_failed_desc = -1;
   bit group_record;
-  bit [15:0] group_first_tag;
-  int group_first_cause;
   bit error_checked;
+
+  // the cycle at whose end the last abort write took effect, the last R or B handshake, and
+  // the first error burst of the segment
+  longint abort_edge = -1;
+  longint last_response = -1;
+  int error_burst_mark;
+  bit error_seen_after_abort;
 
   // stimulus lines of this block, and those waiting for the next wait for idle
   gw_nlu_tb_expect expect_lines;
@@ -128,33 +138,77 @@ class gw_nlu_tb_env extends gw_tb_env;
     read(RegErrLayer, desc);
     read(RegErrAddr, address);
     if (errors_due >= 0) begin
-      bit [31:0] bursts[$];
+      bit expected;
       errors = expect_lines.errors[errors_due];
-      for (int i = board.error_mark; i < axi.error_addresses.size(); i++)
-        bursts.push_back(axi.error_addresses[i]);
-      if (status != errors.status || desc != errors.desc)
-        gw_tb_log::error($sformatf("ERR_STATUS %02h ERR_DESC %08h, expected %02h %08h", status,
-                                   desc, errors.status, errors.desc));
+      expected = status == errors.status && desc == errors.desc;
+      if (errors.either) expected |= status == errors.status_other && desc == errors.desc_other;
+      if (!expected)
+        gw_tb_log::error($sformatf("ERR_STATUS %02h ERR_DESC %08h, expected %02h %08h%s", status,
+                                   desc, errors.status, errors.desc, errors.either ? $sformatf(
+                                   " or %02h %08h", errors.status_other, errors.desc_other) : ""));
       if (!errors.any_burst && address != errors.address)
         gw_tb_log::error($sformatf("ERR_ADDR %08h, expected %08h", address, errors.address));
-      if (errors.any_burst && !(address inside {bursts}))
-        gw_tb_log::error($sformatf("ERR_ADDR %08h is no burst that got an error response", address));
-      if (errors.any_burst && bursts.size() == 1 && address != bursts[0])
-        gw_tb_log::error($sformatf("ERR_ADDR %08h, the only error burst is at %08h", address,
-                                   bursts[0]));
+      if (errors.any_burst && !failing_burst(segment_desc(desc[15:0]), int'(desc[19:16]), address))
+        gw_tb_log::error($sformatf("ERR_ADDR %08h is no burst of descriptor %04h %s", address,
+                                   desc[15:0], "whose response matches its cause"));
     end
+
+    // after an abort the error registers follow the records of its group
     if (errors_abort_due) begin
-      bit ended = abort_hit && group_first_cause != CauseOk;
-      bit [31:0] logged = ended && group_first_cause == CauseAbort ?
-          {12'd0, 4'(CauseAbort), group_first_tag} : 32'd0;
-      if (status != (ended ? 32'h20 : 32'h0) || desc != logged || address != 0)
-        gw_tb_log::error($sformatf("ERR_STATUS %02h ERR_DESC %08h ERR_ADDR %08h after an abort, %s",
-                                   status, desc, address, $sformatf(
-                                   "expected %02h %08h 0", ended ? 32'h20 : 32'h0, logged)));
+      bit [31:0] bus = group_failed ? 32'h1 << group_failed_cause : 32'h0;
+      bit [31:0] logged = group_failed ? {12'd0, 4'(group_failed_cause), group_failed_tag} :
+          group_aborted > 0 ? {12'd0, 4'(CauseAbort), group_aborted_tag} : 32'd0;
+      check_abort_status(status, bus, group_aborted > 0 || (group_rank > 0 && !group_failed),
+                         "after the abort");
+      if (desc != logged)
+        gw_tb_log::error($sformatf("ERR_DESC %08h after an abort, expected %08h", desc, logged));
+      if (group_failed && !failing_burst(group_failed_desc, group_failed_cause, address))
+        gw_tb_log::error($sformatf("ERR_ADDR %08h after an abort is no burst of %04h %s", address,
+                                   group_failed_tag, "whose response matches its cause"));
+      if (!group_failed && address != 0)
+        gw_tb_log::error($sformatf("ERR_ADDR %08h after an abort without a bus error", address));
     end
     errors_due = -1;
     errors_abort_due = 0;
   endtask
+
+  // ERR_STATUS.ABORT is set exactly when the abort found a descriptor pending. It certainly did
+  // when the abort ended a record or a response came after the write, and certainly did not
+  // when every record had been popped before it.
+  function void check_abort_status(bit [31:0] status, bit [31:0] bus, bit ended, string where);
+    bit found = ended || (abort_edge >= 0 && last_response > abort_edge);
+    bit none = abort_cycle < 0;
+    if (status != bus && status != (bus | 32'h20))
+      gw_tb_log::error($sformatf("ERR_STATUS %02h %s, expected %02h with or without ABORT", status,
+                                 where, bus));
+    else if (found && !status[5])
+      gw_tb_log::error($sformatf("ERR_STATUS %02h %s without ABORT, %s", status, where, $sformatf(
+                                 "though a descriptor was pending (last response at %0d, abort at %0d)",
+                                 last_response, abort_edge)));
+    else if (none && status[5])
+      gw_tb_log::error($sformatf("ERR_STATUS %02h %s, though every record was popped before it",
+                                 status, where));
+  endfunction
+
+  // whether address is a burst of descriptor index that got the response of cause in this segment
+  function bit failing_burst(int index, int cause, bit [31:0] address);
+    bit [1:0] resp = cause == CauseDecerr ? 2'b11 : 2'b10;
+    if (!(cause inside {CauseSlverr, CauseDecerr})) return 0;
+    for (int i = error_burst_mark; i < perf.error_address.size(); i++)
+      if (perf.error_address[i] == address && perf.error_resp[i] == resp &&
+          perf.burst_of(index, address, perf.error_beats[i], perf.error_write[i]))
+        return 1;
+    return 0;
+  endfunction
+
+  // the accepted descriptor of this segment with the tag, or -1
+  function int segment_desc(bit [15:0] tag);
+    for (int i = segment_first_slot; i < slot_desc.size(); i++)
+      if (!slot_refused[i] && slot_desc[i] < perf.descs.size() &&
+          perf.descs[slot_desc[i]].tag == tag)
+        return slot_desc[i];
+    return -1;
+  endfunction
 
   virtual function void check_targets();
     super.check_targets();
@@ -185,11 +239,19 @@ class gw_nlu_tb_env extends gw_tb_env;
       nlu_coverage.forget_abort();
       return;
     end
+    if ((axi_vif.rvalid && axi_vif.rready) || (axi_vif.bvalid && axi_vif.bready))
+      last_response = cycle;
     if (axi_vif.rvalid && axi_vif.rready && axi_vif.rresp[1]) begin
+      if (abort_edge >= 0 && !error_seen_after_abort)
+        gw_tb_log::info($sformatf("error response at cycle %0d after the abort", cycle));
+      error_seen_after_abort |= abort_edge >= 0;
       nlu_coverage.sample_error(0, axi_vif.rresp);
       if (!abort_seen) error_seen = 1;
     end
     if (axi_vif.bvalid && axi_vif.bready && axi_vif.bresp[1]) begin
+      if (abort_edge >= 0 && !error_seen_after_abort)
+        gw_tb_log::info($sformatf("error response at cycle %0d after the abort", cycle));
+      error_seen_after_abort |= abort_edge >= 0;
       nlu_coverage.sample_error(1, axi_vif.bresp);
       if (!abort_seen) error_seen = 1;
     end
@@ -208,6 +270,9 @@ class gw_nlu_tb_env extends gw_tb_env;
     if (apb_vif.pwrite && apb_vif.paddr[11:2] == RegCtrl[11:2] && apb_vif.pwdata[0]) begin
       nlu_coverage.sample_abort_write(error_draining, monitor.write_beat != 0);
       abort_seen = 1;
+      abort_edge = cycle;
+      gw_tb_log::info($sformatf("abort takes effect at cycle %0d, last response at %0d", cycle,
+                                last_response));
     end
   endfunction
 
@@ -251,37 +316,78 @@ class gw_nlu_tb_env extends gw_tb_env;
                               record.cause, record.saturated, record.active));
   endfunction
 
-  // An abort ends the descriptors that had started with ABORTED and the others with CANCELLED,
-  // and several can run at once, so a group reads as OK, ABORTED and CANCELLED records in order.
+  // A record line that allows several causes. The records of an abort group read as OK,
+  // ABORTED, at most one failing descriptor with a cause of its own error ranges, and CANCELLED,
+  // in that order. An OK record is written no later than the cycle after the abort took effect,
+  // so its descriptor's last response came by then.
   virtual function int abort_group_cause(int cause);
-    int rank_of_group;
+    int index = record_base + next_slot;
+    int desc_index = slot_desc[next_slot];
+    bit [15:0] tag = board.records[index].tag;
+    gw_nlu_tb_open_t open = '{in_group: 1, ok_allowed: 1, causes: 8'd0};
+    longint last;
     int rank;
+    if (expect_lines.open_records.exists(index)) open = expect_lines.open_records[index];
+    if (!open.in_group) begin
+      if (cause inside {[0 : 7]} && open.causes[cause]) return cause;
+      for (int i = 0; i < 8; i++) if (open.causes[i]) return i;
+    end
     group_record = 1;
-    if (!abort_hit) begin
-      group_cause = CauseOk;
-      group_aborted = 0;
-      group_first_cause = CauseOk;
+    rank = cause == CauseOk ? 0 : cause == CauseAbort ? 1 :
+        cause inside {CauseSlverr, CauseDecerr} ? 2 : cause == CauseCancelled ? 3 : -1;
+    if (rank < 0) return CauseAbort;
+    if (rank < group_rank || (rank == 2 && group_failed)) begin
+      gw_tb_log::error($sformatf("record %04h cause %0d after a record that ends its abort group %s",
+                                 tag, cause, "further"));
+      return cause;
     end
-    if (group_first_cause == CauseOk && cause != CauseOk) begin
-      group_first_cause = cause;
-      group_first_tag = board.records[record_base + next_slot].tag;
-    end
-    rank_of_group = group_cause == CauseOk ? 0 : group_cause == CauseAbort ? 1 : 2;
-    rank = cause == CauseOk ? 0 : cause == CauseAbort ? 1 : cause == CauseCancelled ? 2 : -1;
-    if (rank < rank_of_group) return group_cause;
+    if (rank == 0 && !open.ok_allowed)
+      gw_tb_log::error($sformatf("record %04h OK, but it or a descriptor ahead meets an error range",
+                                 tag));
+    if (rank == 2 && !open.causes[cause])
+      gw_tb_log::error($sformatf("record %04h cause %0d, which no error range of it gives", tag,
+                                 cause));
+
+    last = desc_index < perf.last_b.size() ? perf.last_b[desc_index] : -1;
+    if (desc_index < perf.last_r.size() && perf.last_r[desc_index] > last)
+      last = perf.last_r[desc_index];
+    if (rank == 0 && abort_edge >= 0 && last > abort_edge + 1)
+      gw_tb_log::error($sformatf("record %04h OK with a response at cycle %0d, %s %0d", tag, last,
+                                 "later than the cycle after the abort that took effect at",
+                                 abort_edge));
 
     // a descriptor that issued a read before the abort took effect had started
-    if (cause == CauseCancelled && abort_cycle >= 0 && started_before(slot_desc[next_slot], abort_cycle))
+    if (cause == CauseCancelled && !group_failed && abort_cycle >= 0 &&
+        started_before(desc_index, abort_cycle))
       gw_tb_log::error($sformatf("descriptor %0d read from cycle %0d, before the abort at %0d, %s",
-                                 slot_desc[next_slot], perf.first_ar[slot_desc[next_slot]],
-                                 abort_cycle, "and got CANCELLED instead of ABORTED"));
-    group_cause = cause;
+                                 desc_index, perf.first_ar[desc_index], abort_cycle,
+                                 "and got CANCELLED instead of ABORTED"));
     if (cause == CauseAbort) begin
+      if (group_aborted == 0) group_aborted_tag = tag;
       group_aborted++;
       nlu_coverage.sample_aborted(group_aborted);
     end
-    abort_hit = cause != CauseOk;
+    if (rank == 2) begin
+      group_failed = 1;
+      group_failed_tag = tag;
+      group_failed_cause = cause;
+      group_failed_desc = desc_index;
+      gw_tb_log::info($sformatf("record %04h of the abort group failed with cause %0d", tag,
+                                cause));
+    end
+    group_rank = rank == 2 ? 3 : rank;
+    abort_hit = rank > 0;
     return cause;
+  endfunction
+
+  function void forget_group();
+    group_rank = 0;
+    group_aborted = 0;
+    group_failed = 0;
+    group_failed_desc = -1;
+    abort_edge = -1;
+    error_seen_after_abort = 0;
+    error_burst_mark = perf.error_address.size();
   endfunction
 
   function bit started_before(int index, longint limit);
@@ -289,12 +395,55 @@ class gw_nlu_tb_env extends gw_tb_env;
         perf.first_ar[index] < limit;
   endfunction
 
-  // ERR_DESC names the earliest descriptor with SLVERR or DECERR, and errors_abort lines check
-  // the registers after an abort
+  // At the first SLVERR or DECERR record of a segment the error registers log it, with the
+  // address of one of its bursts whose response matches its cause.
   virtual task check_error_state(gw_tb_rec_regs_t record);
+    bit [31:0] value;
+    bit [31:0] status;
+    bit [31:0] logged;
+    bit [31:0] address;
+    bit [31:0] extra;
+    int slot = next_slot;
     if (error_checked || !(record.cause inside {CauseSlverr, CauseDecerr})) return;
     error_checked = 1;
-    super.check_error_state(record);
+    while (slot < slot_desc.size() && slot_refused[slot]) slot++;
+
+    // records are written after the drain, and nothing can start until ERR_STATUS is cleared
+    if (later_slots_cancelled()) begin
+      if (!monitor.quiet())
+        gw_tb_log::error($sformatf("record %04h cause %0d with %0d reads and %0d writes outstanding",
+                                   record.tag, record.cause, monitor.reads_outstanding,
+                                   monitor.writes_outstanding));
+      read(RegStatus, value);
+      if (value[1])
+        gw_tb_log::error($sformatf("STATUS %08h still draining with record %04h held", value,
+                                   record.tag));
+    end
+    read(RegIrqStatus, value);
+    if (!value[1]) gw_tb_log::error($sformatf("IRQ_STATUS.ERROR clear after cause %0d", record.cause));
+    read(RegErrStatus, status);
+    read(RegErrLayer, logged);
+    read(RegErrAddr, address);
+
+    // an abort written in the segment can add its own bit
+    extra = status & ~(32'h1 << record.cause);
+    if (!status[record.cause])
+      gw_tb_log::error($sformatf("ERR_STATUS %02h lacks the bit of cause %0d", status, record.cause));
+    if (extra != 0 && !(board.segment_abort && extra == 32'h20))
+      gw_tb_log::error($sformatf("ERR_STATUS %02h after cause %0d, bits %02h are not its own",
+                                 status, record.cause, extra));
+    if (logged != {12'd0, 4'(record.cause), record.tag})
+      gw_tb_log::error($sformatf("ERR_DESC %08h, expected tag %04h cause %0d", logged, record.tag,
+                                 record.cause));
+    if (board.error_bursts_expected.size() > 0) begin
+      int count = board.error_bursts_expected.pop_front();
+      if (axi.error_addresses.size() - board.error_mark != count)
+        gw_tb_log::error($sformatf("%0d bursts got an error response, the case expects %0d",
+                                   axi.error_addresses.size() - board.error_mark, count));
+    end
+    if (slot >= slot_desc.size() || !failing_burst(slot_desc[slot], record.cause, address))
+      gw_tb_log::error($sformatf("ERR_ADDR %08h is no burst of %04h whose response is cause %0d",
+                                 address, record.tag, record.cause));
   endtask
 
   virtual task wait_idle();
@@ -312,11 +461,13 @@ class gw_nlu_tb_env extends gw_tb_env;
     super.wait_idle();
     nlu_coverage.sample_abort_end();
     error_checked = 0;
+    forget_group();
   endtask
 
   virtual task reset_at(int delay);
     super.reset_at(delay);
     error_checked = 0;
+    forget_group();
     hold = 0;
     errors_due = -1;
     errors_abort_due = 0;

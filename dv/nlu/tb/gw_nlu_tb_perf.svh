@@ -33,8 +33,17 @@ class gw_nlu_tb_perf;
   int write_owner;
   int write_done;
   int response_desc[$];
+  bit [31:0] response_address[$];
+  int response_beats[$];
+  bit read_error_noted;
   longint written[$];
   int bursts_open[$];
+
+  // bursts that got SLVERR or DECERR, in the order of their responses
+  bit [31:0] error_address[$];
+  int error_beats[$];
+  bit [1:0] error_resp[$];
+  bit error_write[$];
 
   function new(virtual gw_tb_axi_if axi);
     vif = axi;
@@ -80,8 +89,50 @@ class gw_nlu_tb_perf;
     return first;
   endfunction
 
+  // a reset drops every burst in flight
+  function void forget_bursts();
+    read_address.delete();
+    read_beats.delete();
+    read_desc.delete();
+    read_done = 0;
+    read_error_noted = 0;
+    write_address.delete();
+    write_beats.delete();
+    write_done = 0;
+    response_desc.delete();
+    response_address.delete();
+    response_beats.delete();
+    foreach (bursts_open[i]) bursts_open[i] = 0;
+  endfunction
+
+  function void note_error(bit [31:0] address, int beats, bit [1:0] resp, bit is_write);
+    error_address.push_back(address);
+    error_beats.push_back(beats);
+    error_resp.push_back(resp);
+    error_write.push_back(is_write);
+  endfunction
+
+  // whether a burst covers a 16-byte word of the descriptor's input or output rows
+  function bit burst_of(int index, bit [31:0] address, int beats, bit is_write);
+    gw_nlu_tb_desc desc;
+    longint first = longint'(address) >> 4;
+    longint last = (longint'(address) + 16 * beats - 1) >> 4;
+    longint length;
+    if (index < 0 || index >= descs.size()) return 0;
+    desc = descs[index];
+    length = is_write ? longint'(desc.element_bytes()) * desc.width : desc.width;
+    for (int c = 0; c < desc.channels; c++)
+      for (int y = 0; y < desc.height; y++) begin
+        longint start = is_write ? longint'(desc.out_address(c, y, 0)) :
+            longint'(desc.in_address(c, y, 0));
+        if (start >> 4 <= last && (start + length - 1) >> 4 >= first) return 1;
+      end
+    return 0;
+  endfunction
+
   function void step(longint cycle);
     int index;
+    if (!vif.rst_n) forget_bursts();
     if (!vif.rst_n || descs.size() == 0) return;
     if (!(vif.rvalid && vif.rready)) r_idle++;
     if (!(vif.wvalid && vif.wready)) w_idle++;
@@ -94,6 +145,10 @@ class gw_nlu_tb_perf;
     end
     if (vif.rvalid && vif.rready && read_desc.size() > 0) begin
       index = read_desc[0];
+      if (vif.rresp[1] && !read_error_noted) begin
+        note_error(read_address[0], read_beats[0], vif.rresp, 0);
+        read_error_noted = 1;
+      end
       if (index >= 0) begin
         if (first_r[index] < 0) begin
           first_r[index] = cycle;
@@ -109,6 +164,7 @@ class gw_nlu_tb_perf;
         void'(read_beats.pop_front());
         void'(read_desc.pop_front());
         read_done = 0;
+        read_error_noted = 0;
       end
     end
     if (vif.awvalid && vif.awready) begin
@@ -122,6 +178,8 @@ class gw_nlu_tb_perf;
         index = owner(write_address[0], 1);
         write_owner = index;
         response_desc.push_back(index);
+        response_address.push_back(write_address[0]);
+        response_beats.push_back(write_beats[0]);
         if (index >= 0) bursts_open[index]++;
       end
       index = write_owner;
@@ -144,6 +202,10 @@ class gw_nlu_tb_perf;
     end
     if (vif.bvalid && vif.bready && response_desc.size() > 0) begin
       index = response_desc.pop_front();
+      if (vif.bresp[1])
+        note_error(response_address[0], response_beats[0], vif.bresp, 1);
+      void'(response_address.pop_front());
+      void'(response_beats.pop_front());
       if (index >= 0) begin
         last_b[index] = cycle;
         bursts_open[index]--;

@@ -74,11 +74,6 @@ class gw_nlu_tb_rand_seq;
   bit [15:0] next_tag;
   gw_nlu_tb_desc chain_descs[$];
 
-  // error ranges of the current segment
-  bit [31:0] range_address[$];
-  bit range_write[$];
-  bit range_decerr[$];
-
   function new(int run_seed);
     seed = run_seed;
     rng = new(longint'(run_seed) * 7919 + 29);
@@ -305,25 +300,8 @@ class gw_nlu_tb_rand_seq;
     end
   endfunction
 
-  // whether a burst of desc touches the 16-byte word of address, as the model counts it
-  function bit meets(gw_nlu_tb_desc desc, bit [31:0] address, bit on_write);
-    longint length = on_write ? longint'(desc.element_bytes()) * desc.width : desc.width;
-    longint word = longint'(address) >> 4;
-    for (int c = 0; c < desc.channels; c++)
-      for (int y = 0; y < desc.height; y++) begin
-        longint first = on_write ? longint'(desc.out_address(c, y, 0)) :
-            longint'(desc.in_address(c, y, 0));
-        if (word >= first >> 4 && word <= (first + length - 1) >> 4) return 1;
-      end
-    return 0;
-  endfunction
-
-  // An error range on one input or output element byte of a descriptor. The first descriptor of
-  // the segment that meets a range fails, and if it met an SLVERR and a DECERR range its cause
-  // would depend on which response came first, so a range that it meets together with an
-  // earlier range of the other response takes that response. This draws no random value, so
-  // runs without such a pair are unchanged.
-  function void error_range(gw_nlu_tb_desc desc, int fault, gw_nlu_tb_desc segment_descs[$]);
+  // an error range on one input or output element byte of a descriptor
+  function void error_range(gw_nlu_tb_desc desc, int fault);
     int c = rng.range(0, desc.channels - 1);
     int y = rng.range(0, desc.height - 1);
     int x = rng.range(0, desc.width - 1);
@@ -346,38 +324,19 @@ class gw_nlu_tb_rand_seq;
     on_write = fault >= 2;
     decerr = fault[0];
     address = on_write ? desc.out_address(c, y, x) : desc.in_address(c, y, x);
-    foreach (range_address[i])
-      if (range_decerr[i] != decerr)
-        foreach (segment_descs[j]) begin
-          bit earlier = meets(segment_descs[j], range_address[i], range_write[i]);
-          bit current = meets(segment_descs[j], address, on_write);
-          if (earlier && current) begin
-            decerr = range_decerr[i];
-            lines.push_back("# response of an earlier range that the failing descriptor meets");
-          end
-          if (earlier || current) break;
-        end
-    range_address.push_back(address);
-    range_write.push_back(on_write);
-    range_decerr.push_back(decerr);
     lines.push_back($sformatf("error %0h %0h %s %s", address, address,
                               on_write ? "write" : "read", decerr ? "decerr" : "slverr"));
   endfunction
 
   function void error_segment();
-    gw_nlu_tb_desc descs[$];
     int target = rng.range(0, segment.count - 1);
     int later = segment.second_fault && target + 1 < segment.count ?
         rng.range(target + 1, segment.count - 1) : -1;
-    range_address.delete();
-    range_write.delete();
-    range_decerr.delete();
     for (int i = 0; i < segment.count; i++) begin
       gw_nlu_tb_desc desc = independent(0);
       if (desc == null) continue;
-      descs.push_back(desc);
-      if (i == target) error_range(desc, segment.fault, descs);
-      if (i == later) error_range(desc, rng.range(0, 3), descs);
+      if (i == target) error_range(desc, segment.fault);
+      if (i == later) error_range(desc, rng.range(0, 3));
     end
   endfunction
 
@@ -385,14 +344,10 @@ class gw_nlu_tb_rand_seq;
     int target;
     chain_segment(0);
     if (chain_descs.size() == 0) return;
-    range_address.delete();
-    range_write.delete();
-    range_decerr.delete();
     target = rng.range(0, chain_descs.size() - 1);
-    error_range(chain_descs[target], segment.fault, chain_descs);
+    error_range(chain_descs[target], segment.fault);
     if (segment.second_fault && target + 1 < chain_descs.size())
-      error_range(chain_descs[rng.range(target + 1, chain_descs.size() - 1)], rng.range(0, 3),
-                  chain_descs);
+      error_range(chain_descs[rng.range(target + 1, chain_descs.size() - 1)], rng.range(0, 3));
   endfunction
 
   // the aborted chain pushed again with new tags over the same tensors

@@ -4,12 +4,23 @@ typedef enum int {
   OTHER_ERRORS_ABORT
 } gw_nlu_tb_other_e;
 
+// an errors line, whose STATUS and DESC can each name two values that go together
 typedef struct {
   bit [31:0] status;
   bit [31:0] desc;
+  bit either;
+  bit [31:0] status_other;
+  bit [31:0] desc_other;
   bit [31:0] address;
   bit any_burst;
 } gw_nlu_tb_errors_t;
+
+// the causes a record line allows, when it allows more than one
+typedef struct {
+  bit in_group;
+  bit ok_allowed;
+  bit [7:0] causes;
+} gw_nlu_tb_open_t;
 
 // a perf check: beat_cycles_max I F CH, beat_cycles I CH, gap_max I J N CH or gap_min I J N
 typedef struct {
@@ -23,6 +34,7 @@ typedef struct {
 
 class gw_nlu_tb_expect;
   gw_nlu_tb_errors_t errors[$];
+  gw_nlu_tb_open_t open_records[int];
   gw_nlu_tb_perf_check_t beat_checks[$];
   gw_nlu_tb_perf_check_t gap_max_checks[$];
   gw_nlu_tb_perf_check_t gap_min_checks[$];
@@ -40,10 +52,62 @@ class gw_nlu_tb_stim_reader extends gw_tb_stim_reader;
     return token == "W";
   endfunction
 
+  // values joined by a slash, such as the causes 3/4
+  function void split_slash(string token, ref string parts[$]);
+    int start = 0;
+    parts.delete();
+    for (int i = 0; i <= token.len(); i++)
+      if (i == token.len() || token[i] == "/") begin
+        parts.push_back(token.substr(start, i - 1));
+        start = i + 1;
+      end
+  endfunction
+
+  function bit [7:0] cause_set(string token);
+    string parts[$];
+    bit [7:0] causes;
+    split_slash(token, parts);
+    foreach (parts[i]) begin
+      longint cause = dec(parts[i]);
+      if (!(cause inside {[1 : 7]})) fail($sformatf("bad cause '%s'", parts[i]));
+      else causes[cause] = 1;
+    end
+    return causes;
+  endfunction
+
   virtual function bit directive(ref string tokens[$], input gw_tb_plan plan, gw_tb_mem memory,
                                  gw_tb_scoreboard board);
     gw_nlu_tb_perf_check_t check;
+    string parts[$];
     case (tokens[0])
+      "record": begin
+        gw_tb_record_t record;
+        gw_nlu_tb_open_t open;
+        split_slash(tokens.size() > 2 ? tokens[2] : "", parts);
+        if (tokens.size() != 4 || parts.size() < 2) return 0;
+        record.tag = 16'(hex(tokens[1]));
+        record.cause = CauseAbortGroup;
+        record.saturated = tokens[3] == "-" ? -1 : dec(tokens[3]);
+        open.causes = cause_set(tokens[2]);
+        expect_lines.open_records[board.records.size()] = open;
+        board.records.push_back(record);
+      end
+      "record_abort": begin
+        gw_tb_record_t record;
+        gw_nlu_tb_open_t open;
+        if (!(tokens.size() inside {3, 4}) || (tokens.size() == 4 && tokens[2] != "-"))
+          fail("record_abort takes TAG SAT, or TAG - [CAUSES]");
+        else begin
+          record.tag = 16'(hex(tokens[1]));
+          record.cause = CauseAbortGroup;
+          record.saturated = tokens[2] == "-" ? -1 : dec(tokens[2]);
+          open.in_group = 1;
+          open.ok_allowed = tokens[2] != "-";
+          if (tokens.size() == 4) open.causes = cause_set(tokens[3]);
+          expect_lines.open_records[board.records.size()] = open;
+          board.records.push_back(record);
+        end
+      end
       "push_expect": begin
         if (!(tokens.size() inside {3, 4}) || tokens[1] != "refused" ||
             (tokens.size() == 4 && tokens[3] != "keep"))
@@ -59,10 +123,19 @@ class gw_nlu_tb_stim_reader extends gw_tb_stim_reader;
       end
       "errors": begin
         gw_nlu_tb_errors_t errors;
-        if (tokens.size() != 4) fail("errors takes STATUS DESC ADDR");
+        string descs[$];
+        split_slash(tokens.size() == 4 ? tokens[1] : "", parts);
+        split_slash(tokens.size() == 4 ? tokens[2] : "", descs);
+        if (tokens.size() != 4 || parts.size() != descs.size() || parts.size() > 2)
+          fail("errors takes STATUS DESC ADDR, with two values of STATUS and DESC at most");
         else begin
-          errors.status = hex(tokens[1]);
-          errors.desc = hex(tokens[2]);
+          errors.status = hex(parts[0]);
+          errors.desc = hex(descs[0]);
+          errors.either = parts.size() == 2;
+          if (errors.either) begin
+            errors.status_other = hex(parts[1]);
+            errors.desc_other = hex(descs[1]);
+          end
           errors.any_burst = tokens[3] == "burst";
           if (!errors.any_burst) errors.address = hex(tokens[3]);
           plan.add_action(ACT_OTHER, OTHER_ERRORS);

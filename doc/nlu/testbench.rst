@@ -509,8 +509,9 @@ x − ``ZX`` (SIGMOID and TANH) or from the number of maxima of its vector
        records are OK or ABORTED, the error cause, then CANCELLED.
    * - ``nlu_irq``
      - ``irq_done`` and ``irq_error`` against ``IRQ_STATUS`` and
-       ``IRQ_ENABLE``: enabled while set, cleared, rising with a record,
-       raised by a malformed push and by an SLVERR record.
+       ``IRQ_ENABLE``: enabled while set, disabled and enabled again, cleared,
+       rising with a record, raised by a malformed push and by an SLVERR
+       record.
    * - ``nlu_perf``
      - A perf case, see below.
 
@@ -588,11 +589,40 @@ report.
        output row pitch are each binned as a multiple of 16 or not. Sampled
        at every accepted push.
    * - ``push_cg``
-     - Accepted and every refusal code 1 to 9.
+     - Accepted and every refusal code 1 to 9, the slots taken at the push
+       (0 to 8), and a malformed push refused with check 2. The slots are
+       the accepted descriptors whose records the testbench has not popped.
+       A push counts as malformed when its staging words fail one of the
+       checks 3 to 7.
    * - ``record_cg``
-     - Every record cause, and OK records with and without saturation.
+     - Every record cause crossed with the function of its descriptor, and
+       OK records with and without saturation.
+   * - ``refusal_cancel_cg``
+     - A push refused with check 1 that stands for a CANCELLED record.
    * - ``error_cg``
-     - SLVERR and DECERR responses on reads and on writes.
+     - SLVERR and DECERR responses on reads and on writes, and an error
+       response while a descriptor pushed earlier still has bursts in
+       flight. Sampled at every R beat and B response with an error.
+   * - ``cancel_cg``
+     - The CANCELLED records behind the first SLVERR or DECERR record
+       before a wait for idle (0, 1, 2 or more).
+   * - ``order_cg``
+     - At every accepted push, a descriptor whose input overlaps the output
+       of one of the last four, one whose output overlaps the input of one
+       of the last four, and one that overlaps neither while bursts are in
+       flight. The ports show when a descriptor is pushed, not when it
+       starts, so the last bin stands for a descriptor that runs beside
+       independent traffic.
+   * - ``read_cg``, ``write_cg``
+     - At every AR and AW handshake, the burst length (1, 2 to 31 or 63, 32
+       or 64), the bursts in flight with it (1, 2 to 15 or 7, 16 or 8), and
+       a read burst that ends on a 4 KiB boundary.
+   * - ``strobe_cg``
+     - A write burst whose first or last beat has a partial strobe.
+   * - ``irq_cg``
+     - Every change of ``irq_done`` and ``irq_error``, rising with only its
+       own enable set and with both set, and falling because its status bit
+       was cleared or because its enable was.
    * - ``abort_cg``
      - One and two ABORTED records in one abort, so one and two descriptors
        running when it came, an abort written during an error drain, an

@@ -24,9 +24,23 @@ class gw_nlu_tb_coverage extends gw_tb_sampler;
   bit in_pitch_aligned;
   bit out_pitch_aligned;
   int check;
+  int slots;
+  bit malformed;
   int cause;
+  int record_func;
   bit saturated;
   bit [1:0] error_kind;
+  bit earlier_running;
+  int cancelled_after;
+  bit reads_output;
+  bit writes_input;
+  bit beside_traffic;
+  int burst_beats;
+  int in_flight;
+  bit page_end;
+  bit first_partial;
+  bit last_partial;
+  int irq_event;
   int aborted;
   bit error_drain;
   bit in_write_burst;
@@ -43,6 +57,19 @@ class gw_nlu_tb_coverage extends gw_tb_sampler;
   // outputs of the descriptors accepted so far, for the chain bin
   longint outputs_low[$];
   longint outputs_high[$];
+  longint inputs_low[$];
+  longint inputs_high[$];
+
+  // set by the environment every cycle
+  bit bus_busy;
+
+  // CANCELLED records after the failing one, until the next wait for idle
+  bit error_open;
+  int error_cancelled;
+
+  // W beats of the write bursts in flight
+  int write_lengths[$];
+  int write_beat;
 
   covergroup desc_cg;
     func_cp: coverpoint func {
@@ -104,6 +131,8 @@ class gw_nlu_tb_coverage extends gw_tb_sampler;
 
   covergroup push_cg;
     check_cp: coverpoint check {bins accepted = {0}; bins refused[] = {[1 : 9]};}
+    slots_cp: coverpoint slots {bins taken[] = {[0 : 8]};}
+    malformed_full_cp: coverpoint malformed iff (check == 2) {bins malformed = {1};}
   endgroup
 
   covergroup record_cg;
@@ -115,6 +144,17 @@ class gw_nlu_tb_coverage extends gw_tb_sampler;
       bins cancelled = {6};
     }
     saturated_cp: coverpoint saturated iff (cause == 0);
+    func_cp: coverpoint record_func {
+      bins sigmoid = {FUNC_SIGMOID};
+      bins tanh = {FUNC_TANH};
+      bins softmax_c = {FUNC_SOFTMAX_C};
+      bins softmax_s = {FUNC_SOFTMAX_S};
+    }
+    cause_func: cross cause_cp, func_cp;
+  endgroup
+
+  covergroup refusal_cancel_cg;
+    cancelled_cp: coverpoint cause {bins by_check_1 = {6};}
   endgroup
 
   covergroup error_cg;
@@ -123,6 +163,64 @@ class gw_nlu_tb_coverage extends gw_tb_sampler;
       bins read_decerr = {1};
       bins write_slverr = {2};
       bins write_decerr = {3};
+    }
+    earlier_cp: coverpoint earlier_running {bins earlier_running = {1};}
+  endgroup
+
+  covergroup cancel_cg;
+    cancelled_cp: coverpoint cancelled_after {
+      bins none = {0};
+      bins one = {1};
+      bins several = {[2 : 8]};
+    }
+  endgroup
+
+  // sampled at every accepted push
+  covergroup order_cg;
+    reads_output_cp: coverpoint reads_output {bins reads_output = {1};}
+    writes_input_cp: coverpoint writes_input {bins writes_input = {1};}
+    beside_cp: coverpoint beside_traffic {bins beside_traffic = {1};}
+  endgroup
+
+  covergroup read_cg;
+    length_cp: coverpoint burst_beats {
+      bins one = {1};
+      bins middle = {[2 : 31]};
+      bins longest = {32};
+    }
+    outstanding_cp: coverpoint in_flight {
+      bins one = {1};
+      bins middle = {[2 : 15]};
+      bins most = {16};
+    }
+    page_cp: coverpoint page_end {bins page_end = {1};}
+  endgroup
+
+  covergroup write_cg;
+    length_cp: coverpoint burst_beats {
+      bins one = {1};
+      bins middle = {[2 : 63]};
+      bins longest = {64};
+    }
+    outstanding_cp: coverpoint in_flight {bins one = {1}; bins middle = {[2 : 7]}; bins most = {8};}
+  endgroup
+
+  covergroup strobe_cg;
+    first_cp: coverpoint first_partial {bins first_partial = {1};}
+    last_cp: coverpoint last_partial {bins last_partial = {1};}
+  endgroup
+
+  // pin, edge and IRQ_ENABLE after the change
+  covergroup irq_cg;
+    event_cp: coverpoint irq_event {
+      bins done_rise_alone = {IrqDoneRise + 1};
+      bins done_rise_both = {IrqDoneRise + 3};
+      bins done_fall_cleared = {IrqDoneFall + 1, IrqDoneFall + 3};
+      bins done_fall_disabled = {IrqDoneFall + 0, IrqDoneFall + 2};
+      bins error_rise_alone = {IrqErrorRise + 2};
+      bins error_rise_both = {IrqErrorRise + 3};
+      bins error_fall_cleared = {IrqErrorFall + 2, IrqErrorFall + 3};
+      bins error_fall_disabled = {IrqErrorFall + 0, IrqErrorFall + 1};
     }
   endgroup
 
@@ -150,17 +248,47 @@ class gw_nlu_tb_coverage extends gw_tb_sampler;
     }
   endgroup
 
+  localparam int IrqDoneRise = 0;
+  localparam int IrqDoneFall = 4;
+  localparam int IrqErrorRise = 8;
+  localparam int IrqErrorFall = 12;
+
   function new();
     desc_cg = new();
     push_cg = new();
     record_cg = new();
+    refusal_cancel_cg = new();
     error_cg = new();
+    cancel_cg = new();
     abort_cg = new();
+    order_cg = new();
+    read_cg = new();
+    write_cg = new();
+    strobe_cg = new();
+    irq_cg = new();
+  endfunction
+
+  // the push checks 3 to 7 on the staging words, enough to tell a malformed push refused with 2
+  function bit malformed_words(bit [31:0] words[12]);
+    gw_nlu_tb_desc desc = new();
+    desc.unpack(words);
+    if ((words[6] & ~32'h03ff_03ff) != 0 || (words[7] & ~32'h0000_07ff) != 0 ||
+        (words[8] & ~32'h00ff_1f17) != 0 || (words[9] & ~32'h003f_ffff) != 0 ||
+        (words[10] & ~32'h0000_ffff) != 0 || (words[11] & ~32'h0000_ffff) != 0)
+      return 1;
+    if (words[8][2:0] >= 4) return 1;
+    if (desc.width == 0 || desc.width > 512 || desc.height == 0 || desc.height > 512 ||
+        desc.channels == 0 || desc.channels > 1024)
+      return 1;
+    if (desc.scale_m == 0 || desc.scale_k > 31 || desc.q > 15) return 1;
+    return !desc.out16 && (desc.zy < -128 || desc.zy > 127);
   endfunction
 
   virtual function void sample_push(bit [31:0] words[12], int code, int slots);
     gw_nlu_tb_desc desc = new();
     check = code;
+    this.slots = slots;
+    malformed = code == 2 && malformed_words(words);
     push_cg.sample();
     if (code != 0) return;
     desc.unpack(words);
@@ -189,24 +317,99 @@ class gw_nlu_tb_coverage extends gw_tb_sampler;
     in_pitch_aligned = desc.in_row_pitch[3:0] == 0;
     out_pitch_aligned = desc.out_row_pitch[3:0] == 0;
     desc_cg.sample();
+
+    // order against the last four descriptors
+    reads_output = chained;
+    writes_input = 0;
+    foreach (inputs_low[i])
+      if (desc.out_last() >= inputs_low[i] && longint'(desc.out_base) <= inputs_high[i])
+        writes_input = 1;
+    beside_traffic = bus_busy && !reads_output && !writes_input;
+    order_cg.sample();
     outputs_low.push_back(longint'(desc.out_base));
     outputs_high.push_back(desc.out_last());
+    inputs_low.push_back(longint'(desc.in_base));
+    inputs_high.push_back(desc.in_last());
     if (outputs_low.size() > 4) begin
       void'(outputs_low.pop_front());
       void'(outputs_high.pop_front());
+      void'(inputs_low.pop_front());
+      void'(inputs_high.pop_front());
     end
+  endfunction
+
+  virtual function void sample_read(bit [31:0] address, int burst_beats, int in_flight);
+    this.burst_beats = burst_beats;
+    this.in_flight = in_flight;
+    page_end = ((longint'(address) + 16 * burst_beats) & 64'hfff) == 0;
+    read_cg.sample();
+  endfunction
+
+  virtual function void sample_write(bit [31:0] address, int burst_beats, int in_flight);
+    this.burst_beats = burst_beats;
+    this.in_flight = in_flight;
+    write_cg.sample();
+    write_lengths.push_back(burst_beats);
+  endfunction
+
+  virtual function void sample_strobe(bit [15:0] strobe);
+    if (write_lengths.size() == 0) return;
+    first_partial = write_beat == 0 && strobe != 16'hffff;
+    last_partial = write_beat == write_lengths[0] - 1 && strobe != 16'hffff;
+    strobe_cg.sample();
+    write_beat++;
+    if (write_beat == write_lengths[0]) begin
+      void'(write_lengths.pop_front());
+      write_beat = 0;
+    end
+  endfunction
+
+  // a reset drops the bursts in flight
+  function void forget_bursts();
+    write_lengths.delete();
+    write_beat = 0;
+  endfunction
+
+  function void sample_irq(bit is_error, bit rising, bit [1:0] enable);
+    irq_event = (is_error ? IrqErrorRise : IrqDoneRise) + (rising ? 0 : 4) + int'(enable);
+    irq_cg.sample();
+  endfunction
+
+  function void sample_record_func(int record_cause, int function_code);
+    cause = record_cause;
+    record_func = function_code;
+    record_cg.sample();
+  endfunction
+
+  function void sample_cancel_by_refusal();
+    cause = 6;
+    refusal_cancel_cg.sample();
+  endfunction
+
+  // once the records of a segment are in, the CANCELLED records behind its failing one
+  function void sample_segment_end();
+    if (error_open) begin
+      cancelled_after = error_cancelled;
+      cancel_cg.sample();
+    end
+    error_open = 0;
   endfunction
 
   virtual function void sample_record(int record_cause, bit [31:0] count);
     cause = record_cause;
     saturated = count != 0;
-    record_cg.sample();
+    if (error_open && record_cause == 6) error_cancelled++;
+    if (!error_open && record_cause inside {3, 4}) begin
+      error_open = 1;
+      error_cancelled = 0;
+    end
     if (abort_open && record_cause != 0) abort_ended++;
     if (abort_open && record_cause == 6) abort_cancelled++;
   endfunction
 
-  function void sample_error(bit is_write, bit [1:0] response);
+  function void sample_error(bit is_write, bit [1:0] response, bit earlier);
     error_kind = {is_write, response[0]};
+    earlier_running = earlier;
     error_cg.sample();
   endfunction
 
@@ -241,8 +444,9 @@ class gw_nlu_tb_coverage extends gw_tb_sampler;
     abort_open = 0;
   endfunction
 
-  // a reset loses the records of the abort
+  // a reset loses the records of the abort and of an error drain
   function void forget_abort();
     abort_open = 0;
+    error_open = 0;
   endfunction
 endclass

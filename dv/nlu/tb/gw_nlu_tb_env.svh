@@ -37,6 +37,10 @@ class gw_nlu_tb_env extends gw_tb_env;
   bit abort_seen;
   bit error_draining;
 
+  // interrupt pins in the last cycle, for their cover bins
+  bit irq_done_before;
+  bit irq_error_before;
+
   static function gw_tb_sampler new_coverage();
     gw_nlu_tb_coverage sampler = new();
     return sampler;
@@ -75,11 +79,14 @@ class gw_nlu_tb_env extends gw_tb_env;
           test_plan.actions[i+1].kind == ACT_EXPECT_REFUSED;
       case (action.kind)
         ACT_DESC: begin
+          int slots = slot_refused.size();
           if (expected) begin
             read(RegErrStatus, err_before);
             read(RegIrqStatus, irq_before);
           end
           push_desc(action.index, action.words, expected);
+          if (slot_refused.size() > slots && slot_refused[$])
+            nlu_coverage.sample_cancel_by_refusal();
         end
         ACT_EXPECT_REFUSED: check_refusal(action.value, action.index != 0);
         ACT_ABORT_AT: abort_at(action.value);
@@ -182,9 +189,9 @@ class gw_nlu_tb_env extends gw_tb_env;
       gw_tb_log::error($sformatf("ERR_STATUS %02h %s, expected %02h with or without ABORT", status,
                                  where, bus));
     else if (found && !status[5])
-      gw_tb_log::error($sformatf("ERR_STATUS %02h %s without ABORT, %s", status, where, $sformatf(
-                                 "though a descriptor was pending (last response at %0d, abort at %0d)",
-                                 last_response, abort_edge)));
+      gw_tb_log::error($sformatf("ERR_STATUS %02h %s without ABORT, %s %0d, abort at %0d", status,
+                                 where, "though a descriptor was pending, last response at",
+                                 last_response, abort_edge));
     else if (none && status[5])
       gw_tb_log::error($sformatf("ERR_STATUS %02h %s, though every record was popped before it",
                                  status, where));
@@ -237,22 +244,32 @@ class gw_nlu_tb_env extends gw_tb_env;
     if (!axi_vif.rst_n) begin
       forget_drain();
       nlu_coverage.forget_abort();
+      nlu_coverage.forget_bursts();
+      irq_done_before = 0;
+      irq_error_before = 0;
       return;
     end
+    nlu_coverage.bus_busy = !monitor.quiet();
+    if (apb_vif.irq_done != irq_done_before)
+      nlu_coverage.sample_irq(0, apb_vif.irq_done, irq_enable);
+    if (apb_vif.irq_error != irq_error_before)
+      nlu_coverage.sample_irq(1, apb_vif.irq_error, irq_enable);
+    irq_done_before = apb_vif.irq_done;
+    irq_error_before = apb_vif.irq_error;
     if ((axi_vif.rvalid && axi_vif.rready) || (axi_vif.bvalid && axi_vif.bready))
       last_response = cycle;
     if (axi_vif.rvalid && axi_vif.rready && axi_vif.rresp[1]) begin
       if (abort_edge >= 0 && !error_seen_after_abort)
         gw_tb_log::info($sformatf("error response at cycle %0d after the abort", cycle));
       error_seen_after_abort |= abort_edge >= 0;
-      nlu_coverage.sample_error(0, axi_vif.rresp);
+      nlu_coverage.sample_error(0, axi_vif.rresp, perf.error_earlier);
       if (!abort_seen) error_seen = 1;
     end
     if (axi_vif.bvalid && axi_vif.bready && axi_vif.bresp[1]) begin
       if (abort_edge >= 0 && !error_seen_after_abort)
         gw_tb_log::info($sformatf("error response at cycle %0d after the abort", cycle));
       error_seen_after_abort |= abort_edge >= 0;
-      nlu_coverage.sample_error(1, axi_vif.bresp);
+      nlu_coverage.sample_error(1, axi_vif.bresp, perf.error_earlier);
       if (!abort_seen) error_seen = 1;
     end
     watch_apb();
@@ -312,6 +329,8 @@ class gw_nlu_tb_env extends gw_tb_env;
       gw_tb_log::error($sformatf("record %04h with REC_CYCLES zero", record.tag));
     if (!(record.cause inside {CauseOk, CauseSlverr, CauseDecerr, CauseAbort, CauseCancelled}))
       gw_tb_log::error($sformatf("record %04h with cause %0d", record.tag, record.cause));
+    if (next_slot < slot_desc.size() && slot_desc[next_slot] < perf.descs.size())
+      nlu_coverage.sample_record_func(record.cause, perf.descs[slot_desc[next_slot]].func);
     gw_tb_log::info($sformatf("record tag %04h cause %0d saturated %0d cycles %0d", record.tag,
                               record.cause, record.saturated, record.active));
   endfunction
@@ -337,13 +356,13 @@ class gw_nlu_tb_env extends gw_tb_env;
         cause inside {CauseSlverr, CauseDecerr} ? 2 : cause == CauseCancelled ? 3 : -1;
     if (rank < 0) return CauseAbort;
     if (rank < group_rank || (rank == 2 && group_failed)) begin
-      gw_tb_log::error($sformatf("record %04h cause %0d after a record that ends its abort group %s",
-                                 tag, cause, "further"));
+      gw_tb_log::error($sformatf("record %04h cause %0d after a record that %s", tag, cause,
+                                 "ends its abort group further"));
       return cause;
     end
     if (rank == 0 && !open.ok_allowed)
-      gw_tb_log::error($sformatf("record %04h OK, but it or a descriptor ahead meets an error range",
-                                 tag));
+      gw_tb_log::error($sformatf("record %04h OK, but it or a descriptor ahead %s", tag,
+                                 "meets an error range"));
     if (rank == 2 && !open.causes[cause])
       gw_tb_log::error($sformatf("record %04h cause %0d, which no error range of it gives", tag,
                                  cause));
@@ -420,7 +439,8 @@ class gw_nlu_tb_env extends gw_tb_env;
                                    record.tag));
     end
     read(RegIrqStatus, value);
-    if (!value[1]) gw_tb_log::error($sformatf("IRQ_STATUS.ERROR clear after cause %0d", record.cause));
+    if (!value[1])
+      gw_tb_log::error($sformatf("IRQ_STATUS.ERROR clear after cause %0d", record.cause));
     read(RegErrStatus, status);
     read(RegErrLayer, logged);
     read(RegErrAddr, address);
@@ -428,7 +448,8 @@ class gw_nlu_tb_env extends gw_tb_env;
     // an abort written in the segment can add its own bit
     extra = status & ~(32'h1 << record.cause);
     if (!status[record.cause])
-      gw_tb_log::error($sformatf("ERR_STATUS %02h lacks the bit of cause %0d", status, record.cause));
+      gw_tb_log::error($sformatf("ERR_STATUS %02h lacks the bit of cause %0d", status,
+                                 record.cause));
     if (extra != 0 && !(board.segment_abort && extra == 32'h20))
       gw_tb_log::error($sformatf("ERR_STATUS %02h after cause %0d, bits %02h are not its own",
                                  status, record.cause, extra));
@@ -460,6 +481,7 @@ class gw_nlu_tb_env extends gw_tb_env;
     if (errors_due >= 0 || errors_abort_due) check_errors_line();
     super.wait_idle();
     nlu_coverage.sample_abort_end();
+    nlu_coverage.sample_segment_end();
     error_checked = 0;
     forget_group();
   endtask

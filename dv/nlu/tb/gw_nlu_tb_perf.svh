@@ -44,6 +44,7 @@ class gw_nlu_tb_perf;
   int error_beats[$];
   bit [1:0] error_resp[$];
   bit error_write[$];
+  bit error_earlier;
 
   function new(virtual gw_tb_axi_if axi);
     vif = axi;
@@ -105,7 +106,16 @@ class gw_nlu_tb_perf;
     foreach (bursts_open[i]) bursts_open[i] = 0;
   endfunction
 
-  function void note_error(bit [31:0] address, int beats, bit [1:0] resp, bit is_write);
+  // whether a descriptor pushed before index still has bursts in flight
+  function bit earlier_active(int index);
+    foreach (read_desc[i]) if (read_desc[i] >= 0 && read_desc[i] < index) return 1;
+    foreach (bursts_open[i]) if (i < index && bursts_open[i] > 0) return 1;
+    return 0;
+  endfunction
+
+  function void note_error(int index, bit [31:0] address, int beats, bit [1:0] resp,
+                           bit is_write);
+    error_earlier = index > 0 && earlier_active(index);
     error_address.push_back(address);
     error_beats.push_back(beats);
     error_resp.push_back(resp);
@@ -146,7 +156,7 @@ class gw_nlu_tb_perf;
     if (vif.rvalid && vif.rready && read_desc.size() > 0) begin
       index = read_desc[0];
       if (vif.rresp[1] && !read_error_noted) begin
-        note_error(read_address[0], read_beats[0], vif.rresp, 0);
+        note_error(index, read_address[0], read_beats[0], vif.rresp, 0);
         read_error_noted = 1;
       end
       if (index >= 0) begin
@@ -203,7 +213,7 @@ class gw_nlu_tb_perf;
     if (vif.bvalid && vif.bready && response_desc.size() > 0) begin
       index = response_desc.pop_front();
       if (vif.bresp[1])
-        note_error(response_address[0], response_beats[0], vif.bresp, 1);
+        note_error(index, response_address[0], response_beats[0], vif.bresp, 1);
       void'(response_address.pop_front());
       void'(response_beats.pop_front());
       if (index >= 0) begin

@@ -182,7 +182,7 @@ AXI handshake stalled with probability 0.1):
 | Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
 | Outputs of every case within 1/2 + ε of the exact value | all | all | `make nlu-test` (checked when each case is generated) |
 | Constrained-random runs outside CI, seeds 2001 to 2150 | all pass | 150 passed, 2,589 descriptors accepted and 96 pushes refused, no draw left unsolved | `make nlu-soak NLU_SOAK_SEEDS=150 NLU_SOAK_BASE=2001` |
-| RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,215 of 3,231), 99.3% branches (868 of 874), 108 of 108 bins, 115 cases passed | `make nlu-coverage` |
+| RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,215 of 3,231), 99.3% branches (872 of 878), 173 of 173 bins, every covergroup of the test plan declared, 118 cases passed | `make nlu-coverage` |
 | In-order completion, and the causes of the records of error and abort drains | proof | bounded proofs, 24 steps for the order and 22 steps for the drains | `make formal` (`formal/nlu`) |
 | Mutants of the block's own table | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (21 minutes in `make ci`) | `make nlu-mutants` |
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 601.7 ps (37 cells, from the rows per command of the sequencer's pass cursor to the OUT lead of gw_nlu_seq_walk) | `make synth-nlu` |
@@ -198,15 +198,25 @@ before placement is not a sign-off figure. `doc/implementation.rst` gives the
 synthesis runs, the layout units with their results, and the gate-level runs
 with the traces of the failure from X.
 
+The outcomes of the specification's "Errors and abort" section where a
+completion meets an abort, an error meets an abort drain and SLVERR meets
+DECERR were checked with `make nlu-model-test` (170 passed), `make nlu-test`
+(118 passed, with the new cases `abort_meets_error` and
+`slverr_decerr_one_desc`) and `make nlu-coverage` (118 passed). In the run of
+`abort_meets_error` the DECERR response came 475 cycles after the abort, so
+the descriptor took the error cause and the one behind it was cancelled.
+`make nlu-perf`, `make formal` and the mutant tables were not run on this
+change.
+
 The change to four table sets was checked with `make lint`, `make elab`,
 every `unit-nlu-*` target, `make nlu-test` (113 cases passed) and
 `make nlu-perf` (27 passed, 3 known failures), whose rate and gap rows above
 are from that run. Of the block's mutant table, the rows of the sequencer,
 evaluator and reduce units (N06 to N15, N21 to N25) were run again with
 `dv/mutants/mutants.py --block nlu run --units seq,eval,reduce`, which
-gave 13 killed, 1 proved equivalent and 1 waived. The whole table,
-`make nlu-coverage` and `make formal` were not run on this change, so their
-rows are from before it. The four sets add 64
+gave 13 killed, 1 proved equivalent and 1 waived. The whole table and
+`make formal` were not run on this change, so their rows are from before it.
+The coverage row is from the later run described above. The four sets add 64
 register-file macros (192 macros and 176 register files in all, about
 17,612 µm² of macro area by the macro sizes in `gw_ram_rf`), and
 `make synth-nlu` was not run on this change.
@@ -347,14 +357,16 @@ yet built, or a weakness found by review. Failing cases are also listed in
   `softmax16_plane_1025` (`make nlu-test`) every output is correct, and
   a read beat takes 5% to 16% more cycles on planes and rows of 1,025 input
   bytes than on exactly 1 KiB (see the measured results).
-- The nonlinear unit's testbench declares `desc_cg` and `abort_cg` as the
-  test plan lists them, but of the other covergroups in its "Cover points"
-  section only part. `push_cg` has the check code without the slots in use,
-  `record_cg` the cause and saturation without the cross with function or
-  the refusal with check 1, and `error_cg` the response and direction
-  without the earlier or cancelled descriptors. `order_cg`, `read_cg`,
-  `write_cg` and `irq_cg` are not declared, so `make nlu-coverage` counts
-  none of their bins.
+- The nonlinear unit's testbench declares every covergroup of the test
+  plan's "Cover points" section, and `make nlu-coverage` hits all 173 bins.
+  Three bins are taken from what the ports show rather than from the block's
+  state. The slots of `push_cg` are the records that the testbench has not
+  popped, a descriptor of `order_cg` that runs beside independent traffic is
+  one pushed while bursts are in flight that overlaps none of the last four
+  descriptors, and the error bins of `error_cg` count every R beat with an
+  error. Some bins are split into covergroups of their own (`cancel_cg`,
+  `refusal_cancel_cg` and `strobe_cg`), as the nonlinear unit's testbench
+  document lists.
 - Review finding N14: in an abort that meets an error drain, `ERR_DESC`
   names the first ABORTED descriptor for a few cycles before the failing
   descriptor's record replaces it. It is final once `STATUS.DRAINING` falls,

@@ -205,7 +205,8 @@ DECERR were checked with `make nlu-model-test` (170 passed), `make nlu-test`
 `slverr_decerr_one_desc`) and `make nlu-coverage` (118 passed). In the run of
 `abort_meets_error` the DECERR response came 475 cycles after the abort, so
 the descriptor took the error cause and the one behind it was cancelled.
-`make nlu-perf`, `make formal` and the mutant tables were not run on this
+`make nlu-soak NLU_SOAK_SEEDS=40 NLU_SOAK_BASE=3001` passed all 40 seeds, and
+none of them drew a descriptor that meets both responses. `make nlu-perf`, `make formal` and the mutant tables were not run on this
 change.
 
 The change to four table sets was checked with `make lint`, `make elab`,

@@ -105,7 +105,10 @@ module gw_nlu_eval
   assign tanh = (func == FUNC_TANH);
 
   always_ff @(posedge clk) begin
-    if (eval.req_valid && eval.req_ready) begin
+    if (!rst_n) begin
+      func <= FUNC_SIGMOID;
+      tset <= '0;
+    end else if (eval.req_valid && eval.req_ready) begin
       func  <= eval.req.func;
       out16 <= eval.req.out16;
       q     <= eval.req.q;

@@ -190,7 +190,10 @@ module gw_nlu_reduce_sum
   end
 
   always_ff @(posedge clk) begin
-    if (write_valid && write_stream) begin
+    if (!rst_n) begin
+      stream_set <= 1'b0;
+      stream_last_slot <= '0;
+    end else if (write_valid && write_stream) begin
       stream_set <= write_set;
       stream_last_slot <= SLOT_W'(write_group_slots - 1'b1);
     end

@@ -151,71 +151,84 @@ module gw_nlu_seq_cursor
 
   // pass geometry
   always_ff @(posedge clk) begin
-    if (setup) begin
-      sset <= setup_group.sset;
-      group_slots <= setup_group.slots;
-      wide_out <= d.out16 && ((setup_pass == PASS_ELEM) || (setup_pass == PASS_OUT));
-      base_in <= d.in_base + setup_group.in_offset;
-      base_out <= d.out_base + setup_group.out_offset;
-      outer_in_pitch <= '0;
-      outer_out_pitch <= '0;
-      outer_slot_step <= '0;
-      outer_count <= COUNT_W'(1);
-      case (mode)
-        WALK_RUN: begin
-          run_bytes <= tensor_bytes;
-          inner_count <= COUNT_W'(1);
-          inner_in_pitch <= ADDR_W'(tensor_bytes);
-          inner_out_pitch <= ADDR_W'(tensor_bytes) << d.out16;
-          inner_slot_step <= '0;
-        end
-        WALK_PLANE: begin
-          run_bytes <= RUN_W'(setup_group.rows) * RUN_W'(d.width);
-          inner_count <= setup_group.chans;
-          inner_in_pitch <= d.in_ch_pitch;
-          inner_out_pitch <= d.out_ch_pitch;
-          inner_slot_step <= chan_slot_step;
-        end
-        default: begin
-          run_bytes <= RUN_W'(d.width);
-          if (inner_rows) begin
-            inner_count <= COUNT_W'(setup_group.rows);
-            inner_in_pitch <= d.in_row_pitch;
-            inner_out_pitch <= d.out_row_pitch;
-            inner_slot_step <= row_slot_step;
-            outer_count <= setup_group.chans;
-            outer_in_pitch <= d.in_ch_pitch;
-            outer_out_pitch <= d.out_ch_pitch;
-            outer_slot_step <= chan_slot_step;
-          end else begin
+    if (!rst_n) begin
+      run_bytes <= '0;
+      inner_count <= '0;
+      outer_count <= '0;
+      piece <= 1'b0;
+      piece_bytes <= '0;
+      rows_cmd <= '0;
+      step_in <= '0;
+      step_out <= '0;
+      step_slot <= '0;
+      step_bytes <= '0;
+    end else begin
+      if (setup) begin
+        sset <= setup_group.sset;
+        group_slots <= setup_group.slots;
+        wide_out <= d.out16 && ((setup_pass == PASS_ELEM) || (setup_pass == PASS_OUT));
+        base_in <= d.in_base + setup_group.in_offset;
+        base_out <= d.out_base + setup_group.out_offset;
+        outer_in_pitch <= '0;
+        outer_out_pitch <= '0;
+        outer_slot_step <= '0;
+        outer_count <= COUNT_W'(1);
+        case (mode)
+          WALK_RUN: begin
+            run_bytes <= tensor_bytes;
+            inner_count <= COUNT_W'(1);
+            inner_in_pitch <= ADDR_W'(tensor_bytes);
+            inner_out_pitch <= ADDR_W'(tensor_bytes) << d.out16;
+            inner_slot_step <= '0;
+          end
+          WALK_PLANE: begin
+            run_bytes <= RUN_W'(setup_group.rows) * RUN_W'(d.width);
             inner_count <= setup_group.chans;
             inner_in_pitch <= d.in_ch_pitch;
             inner_out_pitch <= d.out_ch_pitch;
             inner_slot_step <= chan_slot_step;
-            outer_count <= COUNT_W'(setup_group.rows);
-            outer_in_pitch <= d.in_row_pitch;
-            outer_out_pitch <= d.out_row_pitch;
-            outer_slot_step <= row_slot_step;
           end
-        end
-      endcase
-    end
+          default: begin
+            run_bytes <= RUN_W'(d.width);
+            if (inner_rows) begin
+              inner_count <= COUNT_W'(setup_group.rows);
+              inner_in_pitch <= d.in_row_pitch;
+              inner_out_pitch <= d.out_row_pitch;
+              inner_slot_step <= row_slot_step;
+              outer_count <= setup_group.chans;
+              outer_in_pitch <= d.in_ch_pitch;
+              outer_out_pitch <= d.out_ch_pitch;
+              outer_slot_step <= chan_slot_step;
+            end else begin
+              inner_count <= setup_group.chans;
+              inner_in_pitch <= d.in_ch_pitch;
+              inner_out_pitch <= d.out_ch_pitch;
+              inner_slot_step <= chan_slot_step;
+              outer_count <= COUNT_W'(setup_group.rows);
+              outer_in_pitch <= d.in_row_pitch;
+              outer_out_pitch <= d.out_row_pitch;
+              outer_slot_step <= row_slot_step;
+            end
+          end
+        endcase
+      end
 
-    if (state == C_SIZE) begin
-      piece <= out_run_bytes > (RUN_W + 1)'(PIECE_BYTES);
-      piece_bytes <= wide_out ? PIECE_W'(PIECE_BYTES / 2) : PIECE_W'(PIECE_BYTES);
-      rows_cmd <= (out_run_bytes > (RUN_W + 1)'(PIECE_BYTES)) ? WPR_W'(1) : rows_per_slot(
-          out_run_words
-      );
-      // pieces count their bytes from cmd_bytes, so only a run that fits a slot matters here
-      inner_bytes <= (COUNT_W + PIECE_W)'(inner_count) * (COUNT_W + PIECE_W)'(PIECE_W'(run_bytes));
-    end
+      if (state == C_SIZE) begin
+        piece <= out_run_bytes > (RUN_W + 1)'(PIECE_BYTES);
+        piece_bytes <= wide_out ? PIECE_W'(PIECE_BYTES / 2) : PIECE_W'(PIECE_BYTES);
+        rows_cmd <= (out_run_bytes > (RUN_W + 1)'(PIECE_BYTES)) ? WPR_W'(1) : rows_per_slot(
+            out_run_words
+        );
+        // pieces count their bytes from cmd_bytes, so only a run that fits a slot matters here
+        inner_bytes <= (COUNT_W + PIECE_W)'(inner_count) * (COUNT_W + PIECE_W)'(PIECE_W'(run_bytes));
+      end
 
-    if (state == C_STRIDE) begin
-      step_in <= ADDR_W'(rows_cmd) * inner_in_pitch;
-      step_out <= ADDR_W'(rows_cmd) * inner_out_pitch;
-      step_slot <= (SLOT_W + 1)'(rows_cmd) * inner_slot_step;
-      step_bytes <= PIECE_W'(rows_cmd) * PIECE_W'(run_bytes);
+      if (state == C_STRIDE) begin
+        step_in <= ADDR_W'(rows_cmd) * inner_in_pitch;
+        step_out <= ADDR_W'(rows_cmd) * inner_out_pitch;
+        step_slot <= (SLOT_W + 1)'(rows_cmd) * inner_slot_step;
+        step_bytes <= PIECE_W'(rows_cmd) * PIECE_W'(run_bytes);
+      end
     end
   end
 

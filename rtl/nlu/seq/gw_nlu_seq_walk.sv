@@ -132,60 +132,72 @@ module gw_nlu_seq_walk
 
   // descriptor shape
   always_ff @(posedge clk) begin
-    if (state == W_IDLE && start) begin
-      d <= descs[plan];
-    end
-
-    if (state == W_SHAPE) begin
-      padded_width <= (d.width + MAP_W'(NLU_LANES - 1)) & ~MAP_W'(NLU_LANES - 1);
-      plane_bytes <= d.width * d.height;
-      pixel_row_bytes <= d.width * d.channels;
-      classifier <= d.func == FUNC_SOFTMAX_C && d.width == MAP_W'(1) && d.height == MAP_W'(1)
-          && d.in_ch_pitch == ADDR_W'(1) && d.out_ch_pitch == (d.out16 ? ADDR_W'(2) : ADDR_W'(1));
-      rows_run <= d.height == MAP_W'(1) || (d.in_row_pitch == ADDR_W'(d.width)
-          && d.out_row_pitch == ADDR_W'(d.width) << d.out16);
-    end
-
-    if (state == W_MODE) begin
-      tensor_bytes <= RUN_W'(plane_bytes) * RUN_W'(d.channels);
-      per_lane <= d.func == FUNC_SOFTMAX_C && !classifier;
-      per_row <= d.func == FUNC_SOFTMAX_S || classifier;
-      dense_planar <= rows_run && (d.channels == CH_W'(1)
-          || (d.in_ch_pitch == ADDR_W'(plane_bytes)
-          && d.out_ch_pitch == ADDR_W'(plane_bytes) << d.out16));
-      dense_interleaved <= (d.channels == CH_W'(1)
-          || (d.in_ch_pitch == ADDR_W'(d.width) && d.out_ch_pitch == ADDR_W'(d.width) << d.out16))
-          && (d.height == MAP_W'(1) || (d.in_row_pitch == ADDR_W'(pixel_row_bytes)
-          && d.out_row_pitch == ADDR_W'(pixel_row_bytes) << d.out16));
-      band <= (SLOT_W + 1)'(band_rows((MAP_W - LANE_IDX_W + 1)'(padded_width[MAP_W-1:LANE_IDX_W])));
-      fit_skip <= !d.out16 || (d.func == FUNC_SOFTMAX_C && !classifier && rows_run);
-      fit_command <= d.func == FUNC_SOFTMAX_S && !rows_run && d.channels != CH_W'(1)
-          && (d.height == MAP_W'(1) || d.in_row_pitch > d.in_ch_pitch);
-      command_rows <= rows_per_slot(WPR_W'(padded_width[MAP_W-1:LANE_IDX_W]));
-    end
-
-    if (state == W_BAND) begin
-      if (classifier || (d.func[1] == 1'b0 && (dense_planar || dense_interleaved))) begin
-        mode <= WALK_RUN;
-      end else if (rows_run) begin
-        mode <= WALK_PLANE;
-      end else begin
-        mode <= WALK_ROWS;
+    if (!rst_n) begin
+      classifier <= 1'b0;
+      per_lane <= 1'b0;
+      per_row <= 1'b0;
+      fit_skip <= 1'b0;
+      fit_command <= 1'b0;
+      mode <= WALK_RUN;
+      inner_rows <= 1'b0;
+    end else begin
+      if (state == W_IDLE && start) begin
+        d <= descs[plan];
       end
-      if (per_lane) begin
-        group_in_step <= ADDR_W'(group_size) * d.in_row_pitch;
-        group_out_step <= ADDR_W'(group_size) * d.out_row_pitch;
-        inner_rows <= d.channels == CH_W'(1) || (group_size != (SLOT_W + 1)'(1)
-            && d.height != MAP_W'(1)
-            && d.in_row_pitch <= d.in_ch_pitch);
-      end else begin
-        group_in_step <= ADDR_W'(group_size) * d.in_ch_pitch;
-        group_out_step <= ADDR_W'(group_size) * d.out_ch_pitch;
-        inner_rows <= d.channels == CH_W'(1) || (d.height != MAP_W'(1)
-            && d.in_row_pitch <= d.in_ch_pitch);
+
+      if (state == W_SHAPE) begin
+        padded_width <= (d.width + MAP_W'(NLU_LANES - 1)) & ~MAP_W'(NLU_LANES - 1);
+        plane_bytes <= d.width * d.height;
+        pixel_row_bytes <= d.width * d.channels;
+        classifier <= d.func == FUNC_SOFTMAX_C && d.width == MAP_W'(1) && d.height == MAP_W'(1)
+            && d.in_ch_pitch == ADDR_W'(1) && d.out_ch_pitch == (d.out16 ? ADDR_W'(2) : ADDR_W'(1));
+        rows_run <= d.height == MAP_W'(1) || (d.in_row_pitch == ADDR_W'(d.width)
+            && d.out_row_pitch == ADDR_W'(d.width) << d.out16);
       end
-      row_slot_step  <= per_lane ? (SLOT_W + 1)'(padded_width) : '0;
-      chan_slot_step <= (SLOT_W + 1)'(per_row);
+
+      if (state == W_MODE) begin
+        tensor_bytes <= RUN_W'(plane_bytes) * RUN_W'(d.channels);
+        per_lane <= d.func == FUNC_SOFTMAX_C && !classifier;
+        per_row <= d.func == FUNC_SOFTMAX_S || classifier;
+        dense_planar <= rows_run && (d.channels == CH_W'(1)
+            || (d.in_ch_pitch == ADDR_W'(plane_bytes)
+            && d.out_ch_pitch == ADDR_W'(plane_bytes) << d.out16));
+        dense_interleaved <= (d.channels == CH_W'(1)
+            || (d.in_ch_pitch == ADDR_W'(d.width) && d.out_ch_pitch == ADDR_W'(d.width) << d.out16))
+            && (d.height == MAP_W'(1) || (d.in_row_pitch == ADDR_W'(pixel_row_bytes)
+            && d.out_row_pitch == ADDR_W'(pixel_row_bytes) << d.out16));
+        band <= (SLOT_W + 1)'(band_rows(
+            (MAP_W - LANE_IDX_W + 1)'(padded_width[MAP_W-1:LANE_IDX_W])
+        ));
+        fit_skip <= !d.out16 || (d.func == FUNC_SOFTMAX_C && !classifier && rows_run);
+        fit_command <= d.func == FUNC_SOFTMAX_S && !rows_run && d.channels != CH_W'(1)
+            && (d.height == MAP_W'(1) || d.in_row_pitch > d.in_ch_pitch);
+        command_rows <= rows_per_slot(WPR_W'(padded_width[MAP_W-1:LANE_IDX_W]));
+      end
+
+      if (state == W_BAND) begin
+        if (classifier || (d.func[1] == 1'b0 && (dense_planar || dense_interleaved))) begin
+          mode <= WALK_RUN;
+        end else if (rows_run) begin
+          mode <= WALK_PLANE;
+        end else begin
+          mode <= WALK_ROWS;
+        end
+        if (per_lane) begin
+          group_in_step <= ADDR_W'(group_size) * d.in_row_pitch;
+          group_out_step <= ADDR_W'(group_size) * d.out_row_pitch;
+          inner_rows <= d.channels == CH_W'(1) || (group_size != (SLOT_W + 1)'(1)
+              && d.height != MAP_W'(1)
+              && d.in_row_pitch <= d.in_ch_pitch);
+        end else begin
+          group_in_step <= ADDR_W'(group_size) * d.in_ch_pitch;
+          group_out_step <= ADDR_W'(group_size) * d.out_ch_pitch;
+          inner_rows <= d.channels == CH_W'(1) || (d.height != MAP_W'(1)
+              && d.in_row_pitch <= d.in_ch_pitch);
+        end
+        row_slot_step  <= per_lane ? (SLOT_W + 1)'(padded_width) : '0;
+        chan_slot_step <= (SLOT_W + 1)'(per_row);
+      end
     end
   end
 
@@ -303,6 +315,16 @@ module gw_nlu_seq_walk
       // loaded in W_MODE before use, but synthesis builds bit 0 from its own output, so it is
       // reset to be known in a netlist started from X
       fit_bit <= '0;
+
+      // group state, cleared at reset only
+      if (!rst_n) begin
+        group_size <= '0;
+        fit_bytes <= '0;
+        rows_left <= '0;
+        chans_left <= '0;
+        cur <= '0;
+        prev <= '0;
+      end
     end else begin
       walk_done <= 1'b0;
       case (state)

@@ -46,6 +46,8 @@ module gw_nlu_seq_chk
     input logic [LAYER_W-1:0] retire_layer,
     input nlu_pass_e retire_pass,
     input logic retire_take,
+    input logic ready_push,
+    input logic ready_room,
     /* verilator lint_off UNUSEDSIGNAL */
     input pending_t retire_entry,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -179,6 +181,9 @@ module gw_nlu_seq_chk
   assert property (retire_valid && !squash[retire_layer] |->
       retire_take && retire_entry.layer == retire_layer && retire_entry.pass == retire_pass);
 
+  // the ready FIFO of gw_nlu_seq_write is pushed without a look at its room
+  assert property (ready_push |-> ready_room);
+
   // squash only grows while draining, and the flush finds every queue empty
   assert property (draining |=> (($past(squash) & ~squash) == '0));
   assert property (disable iff (!rst_n) flush |-> quiet);
@@ -202,7 +207,7 @@ module gw_nlu_seq_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      held_at_abort <= '0;
+      held_at_abort  <= '0;
       error_recorded <= 1'b0;
     end else begin
       if (done_valid) begin
@@ -293,6 +298,8 @@ bind gw_nlu_seq gw_nlu_seq_chk u_gw_nlu_seq_chk (
     .retire_layer(retire.layer),
     .retire_pass(retire.pass),
     .retire_take(retire_take),
+    .ready_push(u_write.ready_push),
+    .ready_room(u_write.ready_room),
     .retire_entry(retire_entry),
     .squash(squash),
     .draining(desc.draining),

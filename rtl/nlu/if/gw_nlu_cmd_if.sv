@@ -13,6 +13,7 @@ interface gw_nlu_cmd_if;
   // one-cycle pulse at the end of a drain, clears every datapath queue and pipeline
   logic flush;
 
+  // verilog_format: off
   modport seq(
       output valid,
       input ready,
@@ -33,4 +34,5 @@ interface gw_nlu_cmd_if;
       input squash,
       input flush
   );
+  // verilog_format: on
 endinterface

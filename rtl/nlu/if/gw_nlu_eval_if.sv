@@ -10,6 +10,7 @@ interface gw_nlu_eval_if;
   // one pulse per request, in request order, when its last entry is written
   logic done;
 
+  // verilog_format: off
   modport seq(
       output req_valid,
       input req_ready,
@@ -23,4 +24,5 @@ interface gw_nlu_eval_if;
       input req,
       output done
   );
+  // verilog_format: on
 endinterface

@@ -8,6 +8,7 @@ interface gw_nlu_retire_if;
   nlu_pass_e pass;
   logic [SAT_COUNT_W-1:0] saturated;
 
+  // verilog_format: off
   modport out(
       output valid,
       output layer,
@@ -21,4 +22,5 @@ interface gw_nlu_retire_if;
       input pass,
       input saturated
   );
+  // verilog_format: on
 endinterface

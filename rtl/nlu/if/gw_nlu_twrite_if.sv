@@ -11,6 +11,7 @@ interface gw_nlu_twrite_if;
   // a set is ready from its last entry write until the next fill request for it
   logic [TABLE_SETS-1:0] set_ready;
 
+  // verilog_format: off
   modport eval(
       output valid,
       output tset,
@@ -26,4 +27,5 @@ interface gw_nlu_twrite_if;
       input entry,
       input set_ready
   );
+  // verilog_format: on
 endinterface

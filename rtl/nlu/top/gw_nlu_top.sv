@@ -180,7 +180,7 @@ module gw_nlu_top
   );
 
   // every read request names the input client, so the other two fills never run
-  assign fill_unused_wgt.ready = 1'b1;
+  assign fill_unused_wgt.ready   = 1'b1;
   assign fill_unused_param.ready = 1'b1;
 
   gw_nlu_eval u_eval (
@@ -202,12 +202,12 @@ module gw_nlu_top
   );
 
   gw_nlu_reduce u_reduce (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .slot(slot_bus.reduce_side),
+      .slot (slot_bus.reduce_side),
       .recip(recip.reduce),
-      .beat(beat.source),
-      .ctl(cmd_bus.ctl)
+      .beat (beat.source),
+      .ctl  (cmd_bus.ctl)
   );
 
   gw_nlu_out u_out (

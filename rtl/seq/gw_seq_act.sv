@@ -234,6 +234,22 @@ module gw_seq_act
       lines_issued <= '0;
       issued <= '0;
       layer_end <= 1'b0;
+
+      // walk registers are cleared by reset only, a flush leaves them to be loaded again
+      if (!rst_n) begin
+        band_first <= '0;
+        rep <= '0;
+        rep_end <= '0;
+        block_first <= '0;
+        block_count <= '0;
+        run_first <= '0;
+        run_len <= '0;
+        run_need <= '0;
+        ramp_rows <= '0;
+        ramp_pitch <= '0;
+        ramp_words <= '0;
+        chan <= '0;
+      end
     end else begin
       layer_end <= 1'b0;
       if (req_ack) begin

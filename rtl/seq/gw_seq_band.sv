@@ -40,6 +40,18 @@ module gw_seq_band
     if (!rst_n || flush) begin
       state <= B_IDLE;
       done  <= 1'b0;
+
+      // band registers are cleared by reset only, a flush leaves them to be loaded again
+      if (!rst_n) begin
+        rows_left <= '0;
+        top <= '0;
+        rows <= '0;
+        row_end <= '0;
+        bottom <= '0;
+        last <= '0;
+        tile_first <= '0;
+        tile_rows <= '0;
+      end
     end else begin
       done <= 1'b0;
       case (state)

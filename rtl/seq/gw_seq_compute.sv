@@ -198,7 +198,9 @@ module gw_seq_compute
 
   // tile rows that the first output row of the band reads
   always_ff @(posedge clk) begin
-    if (band_done) begin
+    if (!rst_n) begin
+      first_need <= '0;
+    end else if (band_done) begin
       first_need <= (MAP_W + 1)'(band_top + SIGNED_ROW_W'(3) - SIGNED_ROW_W'(tile_first));
     end
   end
@@ -245,6 +247,23 @@ module gw_seq_compute
       // synthesis maps the zero load of C_LAYER as x & ~x on some bits of the old value, so
       // the register is reset to be known in a netlist started from X
       band_row_addr <= '0;
+
+      // walk registers are cleared by reset only, a flush leaves them to be loaded again
+      if (!rst_n) begin
+        band_last <= 1'b0;
+        group <= '0;
+        group_last <= 1'b0;
+        chunk_first <= '0;
+        chunk_block_last <= 1'b0;
+        tile_end_chunk <= 1'b0;
+        first_pass <= 1'b0;
+        last_pass <= 1'b0;
+        y <= '0;
+        need <= '0;
+        slot_left <= '0;
+        out_addr <= '0;
+        row_addr_out <= '0;
+      end
     end else begin
       slot_push <= 1'b0;
       if (seg_ready) begin

@@ -108,6 +108,14 @@ module gw_seq_fetch
       w_dest <= '0;
       wgt_issued <= '0;
       wgt_end <= 1'b0;
+
+      // walk registers are cleared by reset only, a flush leaves them to be loaded again
+      if (!rst_n) begin
+        w_band_first <= '0;
+        w_group <= '0;
+        w_chan <= '0;
+        w_addr <= '0;
+      end
     end else begin
       wgt_end <= 1'b0;
       if (w_ack) begin
@@ -204,6 +212,12 @@ module gw_seq_fetch
       p_visit <= '0;
       param_issued <= '0;
       param_end <= 1'b0;
+
+      if (!rst_n) begin
+        p_band_first <= '0;
+        p_group <= '0;
+        p_addr <= '0;
+      end
     end else begin
       param_end <= 1'b0;
       if (p_ack) begin

@@ -54,6 +54,13 @@ module gw_seq_range
     if (!rst_n || flush) begin
       state <= R_IDLE;
       ret   <= R_IDLE;
+
+      // registers that steer a state exit are cleared by reset only
+      if (!rst_n) begin
+        mul_b <= '0;
+        chunk_rest <= '0;
+        chunks <= '0;
+      end
     end else begin
       case (state)
         R_IDLE: begin

@@ -221,6 +221,7 @@ module gw_seq_track
       abort_pending <= 1'b0;
       abort_first <= 1'b0;
       done_valid <= 1'b0;
+      failed <= '0;
     end else begin
       done_valid <= 1'b0;
       if (release_valid) begin

@@ -49,6 +49,9 @@ module gw_dma_chk
     input logic obuf_req_ready,
     input logic [OBUF_AW-1:0] obuf_req_addr,
 
+    input logic word_push,
+    input logic word_ready,
+
     input logic rd_burst_stuck,
     input logic wr_range_empty
 );
@@ -178,6 +181,10 @@ module gw_dma_chk
   end
   assert property (obuf_req_valid && !obuf_req_ready |=> obuf_req_valid && $stable(obuf_req_addr));
 
+  // Returned buffer words are pushed without a look at in_ready, and gw_fifo drops a push that
+  // finds no room. A read issues only while its tag and the words held fit in the fifo.
+  assert property (word_push |-> word_ready);
+
 endmodule
 
 bind gw_dma gw_dma_chk u_gw_dma_chk (
@@ -228,6 +235,8 @@ bind gw_dma gw_dma_chk u_gw_dma_chk (
     .obuf_req_valid(obuf.req_valid),
     .obuf_req_ready(obuf.req_ready),
     .obuf_req_addr(obuf.req_addr),
+    .word_push(u_wr.u_src.u_word_fifo.in_valid),
+    .word_ready(u_wr.u_src.u_word_fifo.in_ready),
     .rd_burst_stuck(u_rd.u_burst.active && (u_rd.u_burst.rows_left == '0)
         && (u_rd.u_burst.beats_left == '0)),
     .wr_range_empty(u_wr.range_valid && !u_wr.range.marker && (u_wr.range.beats == '0))

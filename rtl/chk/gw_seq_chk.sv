@@ -38,6 +38,12 @@ module gw_seq_chk
     input logic [COUNT_W-1:0] tiles_ready,
     input logic [COUNT_W-1:0] tile_seq,
 
+    // fifos pushed without a look at in_ready
+    input logic inflight_push,
+    input logic inflight_ready,
+    input logic milestone_push,
+    input logic milestone_ready,
+
     // layer hazards
     input logic [PLANS-1:0] alloc,
     input logic [PLANS-1:0] planned,
@@ -94,6 +100,11 @@ module gw_seq_chk
   assert property (32'(params_ahead) <= PSLOTS);
   assert property (32'(seg_inflight) <= SEG_INFLIGHT);
   assert property (32'(slots_held) <= OUT_SLOTS);
+
+  // A push without room is dropped by gw_fifo and never reaches its checker. Room is reserved
+  // before the push, by the segment count in compute and in A_RUN for the run milestones.
+  assert property (inflight_push |-> inflight_ready);
+  assert property (milestone_push |-> milestone_ready);
 
   // compute never runs ahead of the tiles that have started to arrive
   assert property (count_ge(tiles_ready, tile_seq));
@@ -199,6 +210,10 @@ bind gw_seq gw_seq_chk u_gw_seq_chk (
     .slots_held(u_write.push_ptr - u_write.retire_ptr),
     .tiles_ready(tiles_ready),
     .tile_seq(u_compute.tile_seq),
+    .inflight_push(u_compute.handshake),
+    .inflight_ready(u_compute.side_ready),
+    .milestone_push(u_act.ms_push),
+    .milestone_ready(u_act.ms_ready),
     .alloc(alloc),
     .planned(planned),
     .plans(plans),

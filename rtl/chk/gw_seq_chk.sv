@@ -149,14 +149,20 @@ module gw_seq_chk
   for (genvar i = 0; i < PLANS; i++) begin : g_reader
     for (genvar p = 0; p < PLANS; p++) begin : g_producer
       logic [LAYER_W-1:0] age;
+      logic signed [OFFSET_W:0] offset;
+      logic signed [OFFSET_W:0] lo_group;
+      logic signed [OFFSET_W:0] hi_group;
       logic signed [OFFSET_W:0] first_group;
       logic signed [OFFSET_W:0] last_group;
+      logic signed [OFFSET_W:0] groups;
 
       assign age = plans[i].layer - plans[p].layer;
-      assign first_group = $signed((OFFSET_W + 1)'(slices[i][p].lo >> GROUP_SHIFT))
-          + $signed({slices[i][p].offset[OFFSET_W-1], slices[i][p].offset});
-      assign last_group = $signed((OFFSET_W + 1)'((slices[i][p].hi - 1'b1) >> GROUP_SHIFT))
-          + $signed({slices[i][p].offset[OFFSET_W-1], slices[i][p].offset});
+      assign offset = {slices[i][p].offset[OFFSET_W-1], slices[i][p].offset};
+      assign lo_group = (OFFSET_W + 1)'(slices[i][p].lo >> GROUP_SHIFT);
+      assign hi_group = (OFFSET_W + 1)'((slices[i][p].hi - 1'b1) >> GROUP_SHIFT);
+      assign first_group = lo_group + offset;
+      assign last_group = hi_group + offset;
+      assign groups = (OFFSET_W + 1)'(plans[p].groups);
 
       assert property (slices[i][p].on |-> alloc[i] && alloc[p] && i != p);
       assert property (slices[i][p].on |-> !read_wait[i][p]);
@@ -164,7 +170,7 @@ module gw_seq_chk
           age != '0 && 32'(age) < PLANS);
       assert property (slices[i][p].on && planned[i] && planned[p] |->
           slices[i][p].lo < slices[i][p].hi && slices[i][p].hi <= plans[i].in_channels
-          && first_group >= 0 && last_group < $signed((OFFSET_W + 1)'(plans[p].groups)));
+          && first_group >= 0 && last_group < groups);
       assert property (alloc_valid && 32'(alloc_plan) == p |-> !slices[i][p].on);
     end
   end

@@ -166,11 +166,16 @@ module gw_seq_act
   assign band_start = (state == A_BAND);
 
   // youngest older layer that writes a channel, and its output group
-  function automatic void find_producer(input slice_t [PLANS-1:0] row,
-                                        input logic [PLAN_W-1:0] self,
-                                        input logic [CH_W-1:0] channel, output logic found,
-                                        output logic [PLAN_W-1:0] producer,
-                                        output logic [WM_GROUP_W-1:0] group);
+  // verilog_format: off
+  function automatic void find_producer(
+      input slice_t [PLANS-1:0] row,
+      input logic [PLAN_W-1:0] self,
+      input logic [CH_W-1:0] channel,
+      output logic found,
+      output logic [PLAN_W-1:0] producer,
+      output logic [WM_GROUP_W-1:0] group
+  );
+  // verilog_format: on
     found = 1'b0;
     producer = '0;
     group = '0;

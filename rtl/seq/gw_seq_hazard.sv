@@ -170,11 +170,13 @@ module gw_seq_hazard
         quotient <= {quotient[QUOTIENT_W-2:0], 1'b0};
       end
       divisor <= divisor >> 1;
+      // verilog_format: off
       chan_product <= (chan_product << 1)
           + (chan_bits[CH_W-1] ? PRODUCT_W'(cand.in_ch_pitch) : '0);
       chan_bits <= chan_bits << 1;
       row_product <= (row_product << 1)
           + (row_bits[CH_W-1] ? PRODUCT_W'(cand.in_row_pitch) : '0);
+      // verilog_format: on
       row_bits <= row_bits << 1;
       out_span <= PRODUCT_W'(output_length) + 1'b1;
       joint_span <= PRODUCT_W'(joint_length) + 1'b1;

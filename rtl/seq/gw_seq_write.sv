@@ -70,13 +70,9 @@ module gw_seq_write
   } slot_t;
 
   // per request, popped by src_done and by done in request order
-  typedef struct packed {
-    logic [OBUF_LAW:0] free_words;
-  } src_mark_t;
+  typedef struct packed {logic [OBUF_LAW:0] free_words;} src_mark_t;
 
-  typedef struct packed {
-    logic slot_last;
-  } done_mark_t;
+  typedef struct packed {logic slot_last;} done_mark_t;
 
   slot_t slots[OUT_SLOTS];
   logic [OUT_SLOT_W:0] push_ptr;
@@ -211,7 +207,7 @@ module gw_seq_write
       if (form) begin
         issuing <= 1'b1;
         if (take_last) begin
-          issue_ptr <= issue_ptr + 1'b1;
+          issue_ptr  <= issue_ptr + 1'b1;
           rows_taken <= '0;
           slot_freed <= '0;
         end else begin

@@ -110,7 +110,7 @@ module gw_wgt
     assign code_ok[c] = code_legal(fill.data[c*CODE_W+:CODE_W]);
   end
 
-  assign dw_tail  = fill.req_end && (fill_words == WORD_COUNT_W'(WGT_DW_BLOCK_WORDS - 1));
+  assign dw_tail = fill.req_end && (fill_words == WORD_COUNT_W'(WGT_DW_BLOCK_WORDS - 1));
   assign word_bad = !(&(code_ok | (dw_tail ? DW_TAIL_SKIP : '0)));
 
   // ring port, a waiting fill word goes ahead of the next copy read

@@ -38,6 +38,12 @@ module gw_seq_chk
     input logic [COUNT_W-1:0] tiles_ready,
     input logic [COUNT_W-1:0] tile_seq,
 
+    // fifos pushed without a look at in_ready
+    input logic inflight_push,
+    input logic inflight_ready,
+    input logic milestone_push,
+    input logic milestone_ready,
+
     // layer hazards
     input logic [PLANS-1:0] alloc,
     input logic [PLANS-1:0] planned,
@@ -95,6 +101,11 @@ module gw_seq_chk
   assert property (32'(seg_inflight) <= SEG_INFLIGHT);
   assert property (32'(slots_held) <= OUT_SLOTS);
 
+  // A push without room is dropped by gw_fifo and never reaches its checker. Room is reserved
+  // before the push, by the segment count in compute and in A_RUN for the run milestones.
+  assert property (inflight_push |-> inflight_ready);
+  assert property (milestone_push |-> milestone_ready);
+
   // compute never runs ahead of the tiles that have started to arrive
   assert property (count_ge(tiles_ready, tile_seq));
 
@@ -138,14 +149,20 @@ module gw_seq_chk
   for (genvar i = 0; i < PLANS; i++) begin : g_reader
     for (genvar p = 0; p < PLANS; p++) begin : g_producer
       logic [LAYER_W-1:0] age;
+      logic signed [OFFSET_W:0] offset;
+      logic signed [OFFSET_W:0] lo_group;
+      logic signed [OFFSET_W:0] hi_group;
       logic signed [OFFSET_W:0] first_group;
       logic signed [OFFSET_W:0] last_group;
+      logic signed [OFFSET_W:0] groups;
 
       assign age = plans[i].layer - plans[p].layer;
-      assign first_group = $signed((OFFSET_W + 1)'(slices[i][p].lo >> GROUP_SHIFT))
-          + $signed({slices[i][p].offset[OFFSET_W-1], slices[i][p].offset});
-      assign last_group = $signed((OFFSET_W + 1)'((slices[i][p].hi - 1'b1) >> GROUP_SHIFT))
-          + $signed({slices[i][p].offset[OFFSET_W-1], slices[i][p].offset});
+      assign offset = {slices[i][p].offset[OFFSET_W-1], slices[i][p].offset};
+      assign lo_group = (OFFSET_W + 1)'(slices[i][p].lo >> GROUP_SHIFT);
+      assign hi_group = (OFFSET_W + 1)'((slices[i][p].hi - 1'b1) >> GROUP_SHIFT);
+      assign first_group = lo_group + offset;
+      assign last_group = hi_group + offset;
+      assign groups = (OFFSET_W + 1)'(plans[p].groups);
 
       assert property (slices[i][p].on |-> alloc[i] && alloc[p] && i != p);
       assert property (slices[i][p].on |-> !read_wait[i][p]);
@@ -153,7 +170,7 @@ module gw_seq_chk
           age != '0 && 32'(age) < PLANS);
       assert property (slices[i][p].on && planned[i] && planned[p] |->
           slices[i][p].lo < slices[i][p].hi && slices[i][p].hi <= plans[i].in_channels
-          && first_group >= 0 && last_group < $signed((OFFSET_W + 1)'(plans[p].groups)));
+          && first_group >= 0 && last_group < groups);
       assert property (alloc_valid && 32'(alloc_plan) == p |-> !slices[i][p].on);
     end
   end
@@ -199,6 +216,10 @@ bind gw_seq gw_seq_chk u_gw_seq_chk (
     .slots_held(u_write.push_ptr - u_write.retire_ptr),
     .tiles_ready(tiles_ready),
     .tile_seq(u_compute.tile_seq),
+    .inflight_push(u_compute.handshake),
+    .inflight_ready(u_compute.side_ready),
+    .milestone_push(u_act.ms_push),
+    .milestone_ready(u_act.ms_ready),
     .alloc(alloc),
     .planned(planned),
     .plans(plans),

@@ -166,11 +166,16 @@ module gw_seq_act
   assign band_start = (state == A_BAND);
 
   // youngest older layer that writes a channel, and its output group
-  function automatic void find_producer(input slice_t [PLANS-1:0] row,
-                                        input logic [PLAN_W-1:0] self,
-                                        input logic [CH_W-1:0] channel, output logic found,
-                                        output logic [PLAN_W-1:0] producer,
-                                        output logic [WM_GROUP_W-1:0] group);
+  // verilog_format: off
+  function automatic void find_producer(
+      input slice_t [PLANS-1:0] row,
+      input logic [PLAN_W-1:0] self,
+      input logic [CH_W-1:0] channel,
+      output logic found,
+      output logic [PLAN_W-1:0] producer,
+      output logic [WM_GROUP_W-1:0] group
+  );
+  // verilog_format: on
     found = 1'b0;
     producer = '0;
     group = '0;
@@ -234,6 +239,22 @@ module gw_seq_act
       lines_issued <= '0;
       issued <= '0;
       layer_end <= 1'b0;
+
+      // walk registers are cleared by reset only, a flush leaves them to be loaded again
+      if (!rst_n) begin
+        band_first <= '0;
+        rep <= '0;
+        rep_end <= '0;
+        block_first <= '0;
+        block_count <= '0;
+        run_first <= '0;
+        run_len <= '0;
+        run_need <= '0;
+        ramp_rows <= '0;
+        ramp_pitch <= '0;
+        ramp_words <= '0;
+        chan <= '0;
+      end
     end else begin
       layer_end <= 1'b0;
       if (req_ack) begin

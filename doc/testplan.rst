@@ -459,7 +459,7 @@ that aim at a bin as well.
    * - ``event_cg``, at an abort or a reset from the stimulus or a directed
        test
      - abort while idle, while reading, inside a write burst, reset in
-       traffic
+       traffic, abort on a quiet bus with slots taken
      - random runs (abort, idle-abort and reset segments), the abort cases,
        ``dir_reset_mid``
 
@@ -472,20 +472,27 @@ by check 2.
 The event bins describe the bus when the ``CTRL`` write starts, as the AXI
 monitor sees it. An abort counts as inside a write burst when a burst has
 sent some but not all of its beats, as while reading when a read burst is
-outstanding, and as idle when no AXI transaction is outstanding. An abort
-while only B responses are outstanding is not sampled. No bin is an abort
-while the array computes, because the array's state is not visible at the
-ports and the model is not timed. The testbench's slot count does tell an
-abort with layers in flight on a quiet bus from one with no layer in flight,
-but the hook passes only the kind, so both count as idle.
-``oldest_abort_over_younger_error`` reaches the idle bin with its oldest
-layer still in flight.
-``dir_abort_write`` was counted as an abort while reading on seeds 2, 3 and
-10 and not counted on seed 1, so it is not relied on for the bin of an abort
-inside a write burst. A reset counts when a layer is pending or an AXI
-transaction is outstanding.
+outstanding. When no AXI transaction is outstanding, it counts as idle if
+every accepted layer's record has been popped, and as an abort on a quiet bus
+with slots taken (``kind[4]``) otherwise. That bin holds aborts that find a
+layer in flight between its bursts as well as aborts that find only unread
+records, because the testbench's slot count cannot tell the two apart. An
+abort while only B responses are outstanding is not sampled. No bin is an
+abort while the array computes, because the array's state is not visible at
+the ports and the model is not timed. ``dir_abort_write`` samples its abort
+after the monitor has counted the W beat it waited for, so the abort is
+classified by the handshakes of that edge. A reset counts when a layer is
+pending or an AXI transaction is outstanding.
 
-A coverage run of 84 cases hit all 121 declared bins, and the 82 of them
+A coverage build of ``dir_abort_write`` seeds 1 to 10 counted the abort
+inside a write burst on seeds 2 to 10. Seed 1 found no burst in progress
+after its wait and sampled nothing. In the same run ``abort_idle``,
+``oldest_abort_over_younger_error`` and ``abort_complete_one_856`` to
+``_858`` reached the bin with slots taken, and ``dir_push_refusals`` seed 1
+the idle bin.
+
+Before the bin of an abort on a quiet bus with slots taken was declared, a
+coverage run of 84 cases hit all 121 declared bins, and the 82 of them
 other than ``rand_s1`` and ``rand_s2`` hit every bin on their own. The run held
 every case named in this section and in the corner-case table, the
 ``abort_complete`` cases, and seeds of the directed tests: 1, 2 and 10 to 12
@@ -537,15 +544,16 @@ cases of the run.
        ``push_after_abort``, ``chain_abort_in_burst``,
        ``cancel_abort_write_two``, ``dir_abort_write``
    * - abort while idle
-     - ``abort_idle``, ``dir_push_refusals``,
-       ``oldest_abort_over_younger_error``, ``abort_complete_one_856`` to
-       ``_858``
+     - ``dir_push_refusals``
+   * - abort on a quiet bus with slots taken
+     - ``abort_idle``, ``oldest_abort_over_younger_error``,
+       ``abort_complete_one_856`` to ``_858``
    * - abort while reading
-     - ``abort_chain_consumer``, ``abort_dw_interleaved``, ``dir_abort_write``
+     - ``abort_chain_consumer``, ``abort_dw_interleaved``
    * - abort inside a write burst
      - ``abort_write_burst``, ``abort_write_burst_late``,
        ``push_after_abort``, ``chain_abort_in_burst``, ``cancel_abort_write``,
-       ``cancel_abort_write_two``
+       ``cancel_abort_write_two``, ``dir_abort_write`` (seeds 2 to 10)
    * - reset in traffic
      - ``chain_reset_mid``, ``dir_reset_mid``
 

@@ -138,9 +138,10 @@ class gw_tb_coverage extends gw_tb_sampler;
     resp_cp: coverpoint resp {bins okay = {0}; bins slverr = {2}; bins decerr = {3};}
   endgroup
 
-  // 0 abort while idle, 1 abort while reading, 2 abort inside a write burst, 3 reset in traffic
+  // 0 abort while idle, 1 abort while reading, 2 abort inside a write burst, 3 reset in traffic,
+  // 4 abort on a quiet bus with slots taken
   covergroup event_cg;
-    event_cp: coverpoint event_kind {bins kind[] = {[0 : 3]};}
+    event_cp: coverpoint event_kind {bins kind[] = {[0 : 4]};}
   endgroup
 
   function new();

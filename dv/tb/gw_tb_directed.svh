@@ -582,6 +582,7 @@ class gw_tb_directed;
     push(first);
     push(second);
     wait_write_burst();
+    env.wait_step();
     env.sample_abort();
     env.write(env.RegCtrl, 32'h1);
     abort_cycle = env.cycle;

@@ -44,6 +44,10 @@ class gw_tb_env;
   longint cycle;
   string test_name;
 
+  // time of the last step, so that a task can wait for the monitor to see the current edge
+  time stepped_at = -1;
+  event stepped;
+
   // values that differ between the blocks that share this environment
   bit [31:0] id_value = IdValue;
   bit [11:0] rec_pop = RegRecPop;
@@ -98,6 +102,8 @@ class gw_tb_env;
     monitor.step(cycle);
     axi.step(cycle);
     check_irq_pins();
+    stepped_at = $time;
+    -> stepped;
     if (cycle >= plan.timeout) begin
       gw_tb_log::error($sformatf("watchdog fired after %0d cycles", cycle));
       finish();
@@ -135,6 +141,12 @@ class gw_tb_env;
 
   task wait_cycles(int count);
     repeat (count) @(posedge apb_vif.clk);
+  endtask
+
+  // A task that resumes on a clock edge runs before the step of that edge. Wait for the step
+  // without leaving the time slot, so that a sample includes the handshakes of the edge.
+  task wait_step();
+    if (stepped_at != $time) @(stepped);
   endtask
 
   // register access
@@ -500,7 +512,7 @@ class gw_tb_env;
   function void sample_abort();
     if (monitor.write_beat != 0) coverage.sample_event(2);
     else if (monitor.reads_outstanding != 0) coverage.sample_event(1);
-    else if (monitor.quiet()) coverage.sample_event(0);
+    else if (monitor.quiet()) coverage.sample_event(pending_slots() == 0 ? 0 : 4);
   endfunction
 
   virtual task execute(gw_tb_plan test_plan);

@@ -277,6 +277,29 @@ sizes. The fields cover:
   shift 31 with a 2^23 term, full, ReLU, ReLU6 and tight clamps, and disabled
   terms that carry an exponent.
 
+The simulator picks the bucket of every ``dist`` before it solves the other
+constraints, so a weight is given only where any pick of the other buckets
+leaves the layer solvable. Kernels are weighted 5 to 3 to 3 (3×3, 1×1,
+depthwise), without depthwise in the page-boundary profile. Padding is
+weighted 3 to 4 to 3 (none, some, all) on 3×3 and depthwise layers of at
+least three rows and columns. A 1×1 layer has no padding, a 3×3 layer of the
+page-boundary profile pads every side, and smaller maps take the padding
+that the solver finds. Pooling has no weight. The odd shapes are drawn only
+on maps below 512 on both sides.
+
+A layer or segment that ``randomize()`` cannot solve is an error, as is a
+layer whose work stays above its limit after 40 draws, and the drawing then
+fails the run. Before the weights were arranged this way, 1,216 of the
+2,990 ``randomize()`` calls of seeds 1 to 64 failed and were drawn again, so
+1×1 layers made up 13.5% of the layers and pooled layers 17.5%. In the
+draws of seeds 1 to 64 every call is solved, and of the 1,668 layers 28.8%
+are 1×1, 42.8% 3×3 and 28.4% depthwise (27%, 46% and 27% by weight), and
+16.5% pooled, where the weight that was dropped asked for 30%. Of the 496
+segments 24.2% are clean, 4.0% queue full, 13.5% chain, 9.1% error, 7.5%
+abort, 8.5% reset, 5.2% idle abort, 13.9% chain error, 10.1% chain abort
+and 4.0% chain reset, against weights of 24%, 4%, 16%, 12%, 8%, 8%, 4%,
+12%, 8% and 4%.
+
 Shapes are drawn within profiles so that no layer runs more than about
 24,000 beats and 16-byte words. The profiles are small maps, wide maps of few
 channels, deep layers of small maps, many output groups, tall maps, and dense

@@ -217,7 +217,9 @@ def draw_random(case, build_dir, outdir, timeout):
         return None, "drawing timed out"
     text = (outdir / "draw.log").read_text(errors="replace")
     if process.returncode != 0 or "DRAWN" not in text or not drawn.exists():
-        return None, f"drawing failed, see {outdir / 'draw.log'}"
+        failed = re.search(r"^TEST FAILED:? ?(.*)$", text, re.MULTILINE)
+        detail = f": {failed.group(1).strip()}" if failed else ""
+        return None, f"drawing failed{detail}, see {outdir / 'draw.log'}"
     try:
         expected = subprocess.run(
             [sys.executable, str(EXPECTER), str(drawn), str(stim)],

@@ -80,19 +80,18 @@ class gw_tb_rand_layer;
 
   gw_tb_rng rng;
 
+  // The simulator picks the bucket of every dist before it solves the other constraints, so
+  // each dist sits in a branch that any pick of the other buckets leaves solvable.
   constraint kind_c {
-    fixed_kernel < 0 -> kernel dist {0 := 5, 1 := 3, 2 := 3};
     kernel inside {[0 : 2]};
     stride inside {[1 : 2]};
     pool inside {[0 : 1]};
-    fixed_pool < 0 -> pool dist {0 := 7, 1 := 3};
     pad_top inside {[0 : 1]};
     pad_bottom inside {[0 : 1]};
     pad_left inside {[0 : 1]};
     pad_right inside {[0 : 1]};
     kernel == 1 -> pad_top + pad_bottom + pad_left + pad_right == 0;
     pad_kind inside {[0 : 2]};
-    fixed_pads < 0 -> pad_kind dist {0 := 3, 1 := 4, 2 := 3};
     pad_kind == 0 -> pad_top + pad_bottom + pad_left + pad_right == 0;
     pad_kind == 1 -> pad_top + pad_bottom + pad_left + pad_right inside {[1 : 3]};
     pad_kind == 2 -> pad_top + pad_bottom + pad_left + pad_right == 4;
@@ -193,11 +192,26 @@ class gw_tb_rand_layer;
   constraint odd_c {
     odd_shape inside {[0 : 1]};
     odd_shape dist {0 := 1, 1 := 1};
-    fixed_width == 0 && odd_shape == 1 && stride == 2 -> (width & 1) == 1 && (height & 1) == 1;
-    fixed_width == 0 && odd_shape == 1 && stride == 2 && kernel != 1 && pad_kind != 0 ->
-        pad_right == 1;
-    fixed_width == 0 && odd_shape == 1 && stride == 1 && pool == 1 ->
-        ((width + pad_left + pad_right) & 1) == 1 && ((height + pad_top + pad_bottom) & 1) == 1;
+    // a side of 512 cannot be odd, so such a map keeps its drawn shape
+    if (fixed_width == 0 && odd_shape == 1 && width < 512 && height < 512) {
+      stride == 2 -> (width & 1) == 1 && (height & 1) == 1;
+      stride == 2 && kernel != 1 && pad_kind != 0 -> pad_right == 1;
+      stride == 1 && pool == 1 ->
+          ((width + pad_left + pad_right) & 1) == 1 && ((height + pad_top + pad_bottom) & 1) == 1;
+    }
+  }
+
+  // Weighted kernel and padding, each left to the solver where a weight could conflict with the
+  // profile or with a small map. Pooling has no weight, because a weighted pool failed about one
+  // layer in 40 even where the map was large enough for it.
+  constraint weight_c {
+    if (fixed_kernel < 0) {
+      if (fixed_width == 0 && profile == PROFILE_BURST) kernel dist {0 := 5, 1 := 3};
+      else kernel dist {0 := 5, 1 := 3, 2 := 3};
+    }
+    if (kernel == 1) pad_kind == 0;
+    else if (fixed_width == 0 && profile == PROFILE_BURST) pad_kind == 2;
+    else if (fixed_pads < 0 && width >= 3 && height >= 3) pad_kind dist {0 := 3, 1 := 4, 2 := 3};
   }
 
   constraint fixed_c {

@@ -83,7 +83,6 @@ class gw_tb_rand_seq;
   gw_tb_rand_segment segment;
   int seed;
   string lines[$];
-  string notes[$];
   bit [7:0] image[bit [31:0]];
   bit [31:0] next_free = 32'h2000_0000;
   bit [32:0] top_free = 33'h1_0000_0000;
@@ -340,10 +339,15 @@ class gw_tb_rand_seq;
   // solve the descriptor, redrawn while its work is above the limit
   function bit solve_fields(gw_tb_rand_layer layer, longint limit = WorkLimit);
     for (int attempt = 0; attempt < 40; attempt++) begin
-      if (!layer.randomize()) continue;
+      if (!layer.randomize()) begin
+        gw_tb_log::error($sformatf("layer %0d of seed %0d not solved", layer_count, seed));
+        return 0;
+      end
       layer.place_output();
       if (layer.work() <= limit) return 1;
     end
+    gw_tb_log::error($sformatf("layer %0d of seed %0d above %0d work in 40 draws", layer_count,
+                               seed, limit));
     return 0;
   endfunction
 
@@ -377,10 +381,7 @@ class gw_tb_rand_seq;
   // one independent layer, drawn, placed, filled and pushed
   function gw_tb_rand_layer independent(bit allow_malformed, longint limit = WorkLimit);
     gw_tb_rand_layer layer = new_layer(allow_malformed);
-    if (!solve_fields(layer, limit)) begin
-      notes.push_back("layer not solved");
-      return null;
-    end
+    if (!solve_fields(layer, limit)) return null;
     place(layer);
     if (layer.malformed == 0) fill(layer);
     emit(layer);
@@ -417,10 +418,7 @@ class gw_tb_rand_seq;
 
   function gw_tb_rand_layer chain_start();
     gw_tb_rand_layer layer = new_layer();
-    if (!solve_fields(layer, chain_limit)) begin
-      notes.push_back("layer not solved");
-      return null;
-    end
+    if (!solve_fields(layer, chain_limit)) return null;
     place(layer);
     chain_layer(layer);
     return layer;
@@ -670,7 +668,8 @@ class gw_tb_rand_seq;
 
     while (layer_count < layer_target) begin
       if (!segment.randomize()) begin
-        notes.push_back("segment not solved");
+        gw_tb_log::error($sformatf("segment after layer %0d of seed %0d not solved", layer_count,
+                                   seed));
         break;
       end
       segment_count[segment.kind]++;
@@ -722,7 +721,6 @@ class gw_tb_rand_seq;
     string text;
     int length;
     if (fd == 0) return 0;
-    foreach (notes[i]) $fdisplay(fd, "# %s", notes[i]);
     foreach (lines[i]) $fdisplay(fd, "%s", lines[i]);
 
     // memory in runs of at most 256 bytes

@@ -237,6 +237,7 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Full-size netlist: cells, area, RAM macros | none | 1,575,905 cells, 295,334 µm², 44 macros on commit fba211f | `make synth` |
 | Reduced netlist: cells, area, RAM macros, worst setup slack before placement | none | 864,742 cells, 141,607 µm², 15 macros, 504.1 ps on commit fd62bf5 (see `doc/implementation.rst`) | `make synth-reduced` |
 | Layout units of the reduced configuration that pass | all 26 | 11 laid out, all passing, the rest not laid out or stopped (see `doc/implementation.rst`) | `make pnr-unit` |
+| Constrained-random runs, seeds 1 to 64 of 24 layers, every `randomize()` call solved | all pass | 64 passed, 1,668 layers drawn with 73 malformed pushes, no draw left unsolved (segment and layer mix in `doc/testbench.rst`, section "Random layers") | `dv/run_tests.py "rand_s*"` |
 | One four-lane layer on the reduced netlist of fd62bf5, started from X and with every flop at zero, and reset from X | pass | passed, the layer in 535 cycles (see `doc/implementation.rst`) | `make gate-test-x`, `make gate-test`, `make gate-reset` |
 
 The RTL output of every accuracy layer is compared byte for byte with the
@@ -400,6 +401,9 @@ yet built, or a weakness found by review. Failing cases are also listed in
   with eqy and one, in the adder tree, with Yosys's equiv passes directly,
   because eqy's per-partition SAT did not finish on the 145-row tree within
   eight minutes.
+- Pooling in the random layers has no weight, because a weighted pool made
+  about one layer in 40 unsolvable. The solver then pools 16.5% of the
+  layers of seeds 1 to 64 where the dropped weight asked for 30%.
 - Test gaps known from writing the tests: `ERR_ADDR` is checked exactly only
   where one burst got an error response, because with several the
   specification lets it hold any of them. The saturation count of a failed or

@@ -45,6 +45,13 @@ a machine shared with other jobs.
      - 504.1
      - 1 hour 49 minutes in Yosys, 2.5 GB
    * - ``make synth-nlu``
+     - 2a44a76
+     - 467,084
+     - 128,123
+     - 192
+     - 547.2 (265.5 with high-fanout nets unbuffered)
+     - 51 minutes in Yosys, 1.2 GB
+   * - ``make synth-nlu``
      - a82a0b1
      - 463,342
      - 109,811
@@ -60,7 +67,9 @@ a machine shared with other jobs.
      - not recorded
 
 The macros of the full-size and reduced netlists are RAM macros. Those of the
-nonlinear unit are 16 RAM banks of the output buffer and 112 register files.
+nonlinear unit on a82a0b1 are 16 RAM banks of the output buffer and 112
+register files. Its four table sets on 2a44a76 add 64 register files, 192
+macros in all.
 
 The worst paths of these runs are given below. The full-size run before the
 registered reads-done flags is listed as well, because its path is the one
@@ -91,13 +100,19 @@ that the later cursor resets touch.
      - 36
      - hazard index of gw_seq_hazard, state of gw_seq_plan
    * - ``make synth-nlu``
+     - 2a44a76
+     - 547.2
+     - 33
+     - rows per command of the sequencer's pass cursor, OUT lead of
+       gw_nlu_seq_walk
+   * - ``make synth-nlu``
      - a82a0b1
      - 601.7
      - 37
      - rows per command of the sequencer's pass cursor, OUT lead of
        gw_nlu_seq_walk
 
-None of the three netlists is of the current RTL.
+None of these netlists is of the current RTL.
 
 * The RTL of fba211f has the registered reads-done flags, the full read runs
   and the slot sizing fix. It does not have the later resets of control
@@ -113,6 +128,11 @@ None of the three netlists is of the current RTL.
   It does not have the split of gw_nlu_reduce into banks or the reset of the
   walker's group-fit counter. The run on fd62bf5 was made before all of these
   changes.
+* The RTL of 2a44a76 has the four table sets and the reset of the walker's
+  group-fit counter. It does not have the later resets of the walker's,
+  cursor's, evaluator's and sum stream's control registers. Without a buffer
+  tree estimate, its worst path is through a net of many loads, which the
+  buffered analysis times at 547.2 ps.
 
 Timing before placement
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -341,6 +361,14 @@ wires the units together.
      - 195.0
      - 5.41
      - ``make pnr-unit``
+   * - gw_dma_wr_src_flat
+     - 12,291
+     - 67.0
+     - 580.9 / 1,137.7
+     - 50.1 / 31.2
+     - 118.0
+     - 5.36
+     - ``make pnr-unit``
 
 These units have every net routed and no router DRC violation, and none has
 negative setup or hold slack at WC or BC at 2,083 ps. gw_acc_buf_flat, the
@@ -354,8 +382,12 @@ Some of these figures are not of the current RTL or constraints:
 * gw_seq_track, gw_act_buf_issue, gw_act_buf_plan and gw_acc_buf_flat were
   laid out before their latest RTL changes, which added resets to control
   registers and, in gw_seq_track, fixed an abort that met a completion.
-* gw_seq_compute and gw_seq_plan were laid out on the RTL of fd62bf5, the
-  current RTL of both units.
+* gw_seq_compute and gw_seq_plan were laid out on the RTL of fd62bf5.
+  gw_seq_compute, gw_seq_fetch and gw_seq_track have since had resets added
+  to control registers that had none, and have not been laid out again.
+* gw_dma_wr_src_flat was laid out on 27ca173, the current RTL of the unit,
+  with the input delays taken from the clock at one of its registers (see
+  the section on corners and input delays below).
 
 Runtimes are from a machine shared with other jobs, at a load average of about
 13, and about 20 for gw_seq_compute and gw_seq_plan. On that machine units of
@@ -363,7 +395,7 @@ Runtimes are from a machine shared with other jobs, at a load average of about
 well over a day of machine time at two units at a time. ``make pnr`` as a whole
 has not been run.
 
-Four more units were started and stopped without a figure, each to free memory
+Five more units were started and stopped without a figure, each to free memory
 for other checks.
 
 .. list-table::
@@ -386,8 +418,10 @@ for other checks.
    * - gw_post_params_flat
      - In its first optimization pass of detailed routing, after an hour and
        a half, with 2,814 violations after the initial pass.
+   * - gw_dma_wr_pack
+     - At the start of detailed routing, after about an hour, at 2.5 GB.
 
-The other 11 units have not been laid out. Among them are the RAM macro units
+The other 9 units have not been laid out. Among them are the RAM macro units
 gw_act_buf_store, gw_wgt_flat and gw_post_obuf_flat. The logic of gw_seq,
 gw_act_buf, gw_pe_array, gw_dma, gw_dma_wr and gw_post outside their layout
 units has no layout of its own.
@@ -498,26 +532,91 @@ list, because ``syn/pnr_report.py`` fails a unit without a clock.
      - 48.8
      - 2.28
      - ``make pnr-unit``
+   * - gw_nlu_seq_admit
+     - 8,396
+     - 60
+     - 894.5 / 1,098.1
+     - 45.8 / 47.7
+     - 95.3
+     - 3.83
+     - ``make pnr-unit``
+   * - gw_nlu_seq_write
+     - 9,497
+     - 60.1
+     - 683.9 / 1,195.2
+     - 48.5 / 51.0
+     - 105.3
+     - 3.71
+     - ``make pnr-unit``
+   * - gw_nlu_recip
+     - 9,518
+     - 64.7
+     - 981.3 / 1,366.9
+     - 44.3 / 19.9
+     - 89.8
+     - 3.90
+     - ``make pnr-unit``
 
 These units have every net routed and no router DRC violation, and
-``syn/pnr_report.py`` passes them. Each was laid out on its current RTL.
-gw_nlu_seq_write was stopped once in detailed routing (2,338 violations after
-the first pass) and, started again, was still in detailed routing, as was
-gw_nlu_out_buf_flat in placement, when these figures were entered. The other
-eight units (gw_nlu_table_flat, gw_nlu_seq_admit, gw_nlu_recip,
-gw_nlu_exp_step, gw_nlu_reduce_tree, gw_nlu_reduce_lookup, gw_nlu_seq_walk
-and gw_nlu_csr_flat) have not been laid out.
+``syn/pnr_report.py`` passes them. gw_nlu_seq_admit, gw_nlu_seq_write and
+gw_nlu_recip were laid out on the RTL of f77660a, which is the current RTL of
+all three, with the fixed 140 ps in the minimum input delay. gw_nlu_seq_write
+passed on its third start. The first was stopped in detailed routing and the
+second ended with a restart of the machine, both in detailed routing.
+gw_nlu_seq_progress was laid out before the change to four table sets, which
+removed its hold and owner registers of the two sets, and has not been laid
+out again.
+
+gw_nlu_out_buf_flat, the 16 RAM banks of the output buffer, failed twice in
+CTS, where hold repair stopped at its buffer limit. The clock tree of the
+macros ends about 250 ps later than that of the registers after CTS has
+balanced the two, so every path from an input or a register into a macro pin
+needs that much delay. The first attempt, with the fixed 140 ps in the minimum
+input delay, had 3,738 endpoints with hold violations and a worst hold slack
+of −477.7 ps. The second, with the input delays taken from the clock at one of
+the unit's registers, had 1,223 endpoints and −262.0 ps on the address pins of
+the macros when repair stopped. After two attempts this is listed as a miss.
+
+The other units have no figure:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Unit
+     - State
+   * - gw_nlu_exp_step
+     - Killed by the kernel for lack of memory in detailed routing in its
+       first run, and started again. The second run was still in detailed
+       routing when these figures were entered.
+   * - gw_nlu_csr_flat, gw_nlu_reduce_tree
+     - Stopped in the first pass of detailed routing at 6.6 and 5.3 GB to
+       free memory for other checks.
+   * - gw_nlu_reduce_lookup, gw_nlu_seq_walk
+     - Stopped, the first at the start of detailed routing and the second in
+       placement, to free memory for other checks.
+   * - gw_nlu_table_flat
+     - Not laid out. With four table sets it holds 128 register files.
 
 Corners and input delays
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two weaknesses of the layout setup have not been looked into. The BC library
-set of the flow mixes FF libraries of 2025 with SS libraries of 2021, so
-OpenSTA warns that some XNOR, XOR and half-adder arcs of one are missing from
-the other (STA-1111), and what that does to BC timing is not known. The
-minimum input delay carries a fixed 140 ps for the clock insertion delay of
-the driving flops, while gw_csr_flat showed hold violations of up to 114 ps
-before repair after CTS, which suggests a deeper clock tree there.
+The BC library set of the flow mixes FF libraries of 2025 with SS libraries
+of 2021, so OpenSTA warns that some XNOR, XOR and half-adder arcs of one are
+missing from the other (STA-1111), and what that does to BC timing has not
+been looked into.
+
+The input delays of a unit are taken from the clock pin of one of its
+registers (``-reference_pin`` in ``syn/constraints.sdc``), because the flops
+that drive an input in the block sit on the same clock tree. Before CTS that
+pin has the ideal clock, and after it the clock of the built tree, so the
+minimum input delay follows the unit's own insertion delay. Units laid out
+before commit 27ca173 used a fixed 140 ps for that delay instead, and
+gw_csr_flat showed hold violations of up to 114 ps before repair after CTS
+with it, which suggests a deeper clock tree there. In a unit of RAM macros,
+such as gw_nlu_out_buf_flat, the macro tree ends later than the register tree
+that the reference pin sits on, so the paths into the macros still need hold
+buffers.
 
 Gate level
 ----------
@@ -581,6 +680,20 @@ Nonlinear unit
      - Check
      - Result
      - Target
+   * - 2a44a76
+     - Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB
+       and served over AXI from a memory image, every flop starting at zero,
+       records and all 174 output bytes compared with the model
+     - passed (1,407 cycles, 5 minutes 43 seconds)
+     - ``make nlu-gate-test``
+   * - 2a44a76
+     - Reset from X, then an ``ID`` read
+     - passed (3 minutes 20 seconds)
+     - ``make nlu-gate-reset``
+   * - 2a44a76
+     - The four descriptors started from X
+     - failed at the first W beat, about cycle 400
+     - ``make nlu-gate-test-x``
    * - a82a0b1
      - Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB
        and served over AXI from a memory image, every flop starting at zero,
@@ -611,13 +724,21 @@ Nonlinear unit
      - ``make nlu-gate-test-x``
 
 The case and the reset check first passed on the netlist of fd62bf5. The rows
-of a82a0b1 were measured with the testbenches of 52d4527. The current ones
-share more of their code with the engine's and have not been run on a
-netlist. Icarus compiles them against a stand-in module with the netlist's
-ports, and built with Verilator on the RTL in place of the netlist, the case
-passes in the same 1,407 cycles. The reset check passes there too, but
-Verilator has no unknown values, so that run shows only that the testbench
-works.
+of a82a0b1 were measured with the testbenches of 52d4527, and those of
+2a44a76 with the current ones, which share their port connections and their
+reset, push, poll and record steps with the engine's.
+
+On the netlist of 2a44a76 the case from X runs past cycle 387, where the
+group-fit counter stopped it on a82a0b1. The first W beat (address
+0x10002000, strobes 0xFFF8) carries unknown data in every strobed byte. A
+dump of the top and of gw_nlu_out, gw_nlu_table, gw_nlu_eval and
+gw_nlu_reduce shows no valid, ready or last signal of those units unknown
+after reset. Bytes 11 to 15 of that word were written known into the output
+buffer and are unknown on W, so the unknown value is likely to arise between
+the output buffer's write port and the W channel, in the buffer's macro model
+or the write data path of gw_dma. It has not been traced further. The netlist
+of 2a44a76 does not have the resets of the walker's, cursor's, evaluator's and
+sum stream's control registers that followed it.
 
 Unknown values from synthesis
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -653,5 +774,5 @@ leaves it known. Each register found so far has been given a reset.
        power-up and spreads into the walker's state once a second
        descriptor's group is fitted (cycle 381). ``m_axi_rready`` becomes
        unknown at cycle 387, then ``m_axi_arvalid`` and both interrupts. A
-       dump of that run traced it. ``fit_bit`` now has a reset, on RTL that
-       has not been synthesized and run again since.
+       dump of that run traced it. ``fit_bit`` has a reset since, and on the
+       netlist of 2a44a76 the case runs past cycle 387.

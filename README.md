@@ -185,15 +185,16 @@ AXI handshake stalled with probability 0.1):
 | RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,215 of 3,231), 99.3% branches (872 of 878), 173 of 173 bins, every covergroup of the test plan declared, 118 cases passed | `make nlu-coverage` |
 | In-order completion, and the causes of the records of error and abort drains | proof | bounded proofs, 24 steps for the order and 22 steps for the drains | `make formal` (`formal/nlu`) |
 | Mutants of the block's own table | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (21 minutes in `make ci`) | `make nlu-mutants` |
-| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 601.7 ps (37 cells, from the rows per command of the sequencer's pass cursor to the OUT lead of gw_nlu_seq_walk) | `make synth-nlu` |
-| Netlist: cells, area, RAM and register-file macros | none | 463,342 cells, 109,811 µm², 128 macros | `make synth-nlu` |
-| Layout units that pass | all 15 | 5 laid out, all passing, the rest not laid out or not finished (see `doc/implementation.rst`) | `make pnr-unit` |
+| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 547.2 ps (33 cells, from the rows per command of the sequencer's pass cursor to the OUT lead of gw_nlu_seq_walk), 265.5 ps with high-fanout nets unbuffered | `make synth-nlu` |
+| Netlist: cells, area, RAM and register-file macros | none | 467,084 cells, 128,123 µm², 192 macros | `make synth-nlu` |
+| Layout units that pass | all 15 | 8 pass, gw_nlu_out_buf_flat fails hold repair in CTS after two attempts, the other 6 not laid out or stopped (see the known issues) | `make pnr-unit` |
 | Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB and served over AXI from a memory image, every flop starting at zero, records and all 174 output bytes compared with the model | pass | passed (1,407 cycles) | `make nlu-gate-test` |
 | The netlist from X with the platform's cell models, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | pass | passed | `make nlu-gate-reset` |
-| The four descriptors started from X | pass | failed, `m_axi_rready` unknown from cycle 387 (see the known issues) | `make nlu-gate-test-x` |
+| The four descriptors started from X | pass | failed, unknown W data at the first W beat, about cycle 400 (see the known issues) | `make nlu-gate-test-x` |
 
-The `make synth-nlu` rows are from commit a82a0b1, and the gate-level rows
-from its netlist with the testbenches of 52d4527. As for the engine, slack
+The `make synth-nlu` rows are from commit 2a44a76, which has the four table
+sets but not the later resets of control registers, and the gate-level rows
+from its netlist with the current testbenches. As for the engine, slack
 before placement is not a sign-off figure. `doc/implementation.rst` gives the
 synthesis runs, the layout units with their results, and the gate-level runs
 with the traces of the failure from X.
@@ -219,8 +220,8 @@ gave 13 killed, 1 proved equivalent and 1 waived. The whole table and
 `make formal` were not run on this change, so their rows are from before it.
 The coverage row is from the later run described above. The four sets add 64
 register-file macros (192 macros and 176 register files in all, about
-17,612 µm² of macro area by the macro sizes in `gw_ram_rf`), and
-`make synth-nlu` was not run on this change.
+17,612 µm² of macro area by the macro sizes in `gw_ram_rf`). The block's
+area in `make synth-nlu` went from 109,811 µm² on a82a0b1 to 128,123 µm².
 
 ## Measured results
 
@@ -273,22 +274,23 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built, or a weakness found by review. Failing cases are also listed in
 `dv/known_failures.txt`, so they run in every `make test` without failing it.
 
-- `make pnr` has laid out 11 of the engine's 26 layout units and 5 of the
-  nonlinear unit's 15, and has not been run as a whole. Every unit laid out
-  passes, gw_acc_buf_flat with 0.7 ps of BC hold slack after routing. The
-  other units, among them the RAM macro units gw_act_buf_store, gw_wgt_flat
-  and gw_post_obuf_flat, have no layout yet, and four of the engine's were
-  stopped in detailed routing without a result. At two units at a time on the
+- `make pnr` has laid out 12 of the engine's 26 layout units and 8 of the
+  nonlinear unit's 15, and has not been run as a whole. Every engine unit
+  laid out passes, gw_acc_buf_flat with 0.7 ps of BC hold slack after
+  routing. The other engine units, among them the RAM macro units
+  gw_act_buf_store, gw_wgt_flat and gw_post_obuf_flat, have no layout yet,
+  and five were stopped in detailed routing without a result. At two units at a time on the
   shared machine the whole list takes well over a day. Some passing units
   were laid out with an older minimum input delay or before their latest RTL
   changes, and the logic outside the layout units has no layout of its own
   (`doc/implementation.rst`, section "Layout"). No release is declared while
   `make pnr` does not pass.
-- Two weaknesses of the layout setup have not been looked into. The BC library
-  set mixes FF libraries of 2025 with SS libraries of 2021 (OpenSTA warning
-  STA-1111), and the minimum input delay carries a fixed 140 ps for the clock
-  insertion delay of the driving flops, while gw_csr_flat suggests a deeper
-  clock tree (`doc/implementation.rst`, section "Corners and input delays").
+- The BC library set of the layout flow mixes FF libraries of 2025 with SS
+  libraries of 2021 (OpenSTA warning STA-1111), and what that does to BC
+  timing has not been looked into. The input delays of a layout unit now
+  follow the clock at one of its registers, and units laid out before that
+  change used a fixed 140 ps for the driving flops' insertion delay
+  (`doc/implementation.rst`, section "Corners and input delays").
 - `make synth` was last run on commit fba211f, before the resets of control
   registers, the abort fix, the channel blocks of narrow 1×1 layers and the
   register modules shared with the nonlinear unit. Synthesis slack is
@@ -311,21 +313,29 @@ yet built, or a weakness found by review. Failing cases are also listed in
   runs at the write channel's rate. The target has been attempted twice, so
   this is the best figure that keeps every other target
   (`doc/nlu/architecture.rst`, section "Sequencer").
-- The nonlinear unit's layout is incomplete. Five of its 15 layout units are
-  laid out and pass (`make pnr-unit`). gw_nlu_seq_write and
-  gw_nlu_out_buf_flat have no figure yet, and gw_nlu_table_flat,
-  gw_nlu_seq_admit, gw_nlu_recip, gw_nlu_exp_step, gw_nlu_reduce_tree,
-  gw_nlu_reduce_lookup, gw_nlu_seq_walk and gw_nlu_csr_flat have not been
+- The nonlinear unit's layout is incomplete. Eight of its 15 layout units
+  are laid out and pass (`make pnr-unit`), one of them (gw_nlu_seq_progress)
+  on RTL before the four table sets. gw_nlu_exp_step, gw_nlu_csr_flat,
+  gw_nlu_reduce_tree, gw_nlu_reduce_lookup and gw_nlu_seq_walk were started
+  and stopped or killed without a figure, and gw_nlu_table_flat has not been
   laid out. The block is therefore not part of any release.
+- gw_nlu_out_buf_flat, the 16 RAM banks of the nonlinear unit's output
+  buffer, fails its layout in CTS, where hold repair stops at its buffer
+  limit with 1,223 endpoints below zero and a worst hold slack of −262.0 ps
+  (−477.7 ps and 3,738 endpoints in the first attempt). The macros' clock
+  tree ends about 250 ps later than the registers' after CTS has balanced
+  them. After two attempts this is listed as a miss with that figure
+  (`make pnr-unit UNIT=gw_nlu_out_buf_flat`). The engine's macro units are
+  likely to meet the same problem.
 - Started from X (`make nlu-gate-test-x`), the nonlinear unit's gate case
-  fails on the netlist of a82a0b1, with `m_axi_rready` unknown from cycle 387,
-  because synthesis built the load of the walker's unreset group-fit counter
-  `fit_bit` from its own output. `fit_bit` now has a reset, and the netlist
-  has not been synthesized and run again since. The same case passes with
-  every flop starting at zero (`make nlu-gate-test`), and the reset check
-  from X passes (`make nlu-gate-reset`). The traces of this failure and of the
-  earlier one on fd62bf5 are in `doc/implementation.rst`, section "Unknown
-  values from synthesis".
+  fails on the netlist of 2a44a76 at its first W beat (about cycle 400), whose
+  strobed bytes are all unknown. The reset of the walker's group-fit counter
+  took it past cycle 387, where it stopped on a82a0b1. The unknown value
+  appears to arise between the output buffer's write port and the W channel
+  and has not been traced further. The same case passes with every flop
+  starting at zero (`make nlu-gate-test`), and the reset check from X passes
+  (`make nlu-gate-reset`). The later resets of control registers have not
+  been synthesized (`doc/implementation.rst`, section "Gate level").
 - The nonlinear unit's in-order completion is proved to 24 steps only, and
   the records of its error and abort drains to 22 steps (`make formal`,
   `formal/nlu`). PDR and k-induction with queue-entry invariants did not

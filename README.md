@@ -388,6 +388,22 @@ yet built, or a weakness found by review. Failing cases are also listed in
   names the first ABORTED descriptor for a few cycles before the failing
   descriptor's record replaces it. It is final once `STATUS.DRAINING` falls,
   which `dir_nlu_abort_error_s1` to `_s6` (`make nlu-test`) check.
+- A reading of every RTL file against the house rules left these points
+  open. Some control registers still have no reset, though each is written
+  before it is used: in gw_seq_compute `block_first`, `block_count`,
+  `rep_end`, `band_first`, `chunk_size`, `chan_count`, `row_words` and
+  `chunk_stride`, and the address registers of gw_seq_act. gw_seq_range
+  sizes weight and parameter ranges with shifts for 16 lanes, so at four
+  lanes its hazard ranges are four times longer than needed, which is safe
+  but slower. gw_mult_bank has no bound checker, and the error arbiter of
+  gw_dma no assertion that each error is reported once. Some sizes are
+  written as literals where a named width exists (kernel rows in
+  gw_seq_plan, gw_seq_compute and gw_csr_check, the ×36 and ×4 chunk sizes,
+  two-bit counters in gw_wgt, gw_act_buf and gw_dma_rd). The paths to watch
+  in timing are the hazard index of gw_seq_hazard into its compare and
+  subtract, the cursor address of gw_seq_write, the 48-reader arbitration of
+  gw_act_buf_store, the read-compare-write loop through the RAM of
+  gw_post_obuf and the burst sizing of gw_dma_rd_burst.
 - Layers that write channel slices of one row-interleaved tensor have
   overlapping byte ranges, so the second writes only after the first
   completes. The reader of such a tensor still starts on the row watermarks.

@@ -556,11 +556,22 @@ list, because ``syn/pnr_report.py`` fails a unit without a clock.
      - 89.8
      - 3.90
      - ``make pnr-unit``
+   * - gw_nlu_exp_step
+     - 9,894
+     - 58.9
+     - 210.7 / 971.9
+     - 67.2 / 33.6
+     - 43.5
+     - 3.42
+     - ``make pnr-unit``
 
 These units have every net routed and no router DRC violation, and
 ``syn/pnr_report.py`` passes them. gw_nlu_seq_admit, gw_nlu_seq_write and
 gw_nlu_recip were laid out on the RTL of f77660a, which is the current RTL of
-all three, with the fixed 140 ps in the minimum input delay. gw_nlu_seq_write
+all three, with the fixed 140 ps in the minimum input delay. gw_nlu_exp_step
+was laid out on f85076b, its current RTL, with the input delays taken from the
+clock at one of its registers, in its second run. The first was killed by the
+kernel for lack of memory in detailed routing. gw_nlu_seq_write
 passed on its third start. The first was stopped in detailed routing and the
 second ended with a restart of the machine, both in detailed routing.
 gw_nlu_seq_progress was laid out before the change to four table sets, which
@@ -585,10 +596,6 @@ The other units have no figure:
 
    * - Unit
      - State
-   * - gw_nlu_exp_step
-     - Killed by the kernel for lack of memory in detailed routing in its
-       first run, and started again. The second run was still in detailed
-       routing when these figures were entered.
    * - gw_nlu_csr_flat, gw_nlu_reduce_tree
      - Stopped in the first pass of detailed routing at 6.6 and 5.3 GB to
        free memory for other checks.

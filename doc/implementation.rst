@@ -31,6 +31,13 @@ a machine shared with other jobs.
      - Worst setup slack, WC (ps)
      - Runtime and peak memory
    * - ``make synth``
+     - f77660a
+     - 1,585,037
+     - 296,137
+     - 44
+     - 498.0
+     - 2 hours 51 minutes, 3.6 GB
+   * - ``make synth``
      - fba211f
      - 1,575,905
      - 295,334
@@ -44,6 +51,13 @@ a machine shared with other jobs.
      - 15
      - 504.1
      - 1 hour 49 minutes in Yosys, 2.5 GB
+   * - ``make synth-nlu``
+     - a67881d
+     - 466,606
+     - 127,992
+     - 192
+     - 506.6 (254.8 with high-fanout nets unbuffered)
+     - 36 minutes in Yosys, 1.2 GB
    * - ``make synth-nlu``
      - 2a44a76
      - 467,084
@@ -85,6 +99,11 @@ that the later cursor resets touch.
      - Cells
      - From, to
    * - ``make synth``
+     - f77660a
+     - 498.0
+     - 34
+     - hazard index of gw_seq_hazard, state of gw_seq_plan
+   * - ``make synth``
      - fba211f
      - 527.7
      - 33
@@ -100,6 +119,12 @@ that the later cursor resets touch.
      - 36
      - hazard index of gw_seq_hazard, state of gw_seq_plan
    * - ``make synth-nlu``
+     - a67881d
+     - 506.6
+     - 39
+     - rows per command of the sequencer's pass cursor, OUT lead of
+       gw_nlu_seq_walk
+   * - ``make synth-nlu``
      - 2a44a76
      - 547.2
      - 33
@@ -112,8 +137,13 @@ that the later cursor resets touch.
      - rows per command of the sequencer's pass cursor, OUT lead of
        gw_nlu_seq_walk
 
-None of these netlists is of the current RTL.
+The netlist of a67881d is of the current RTL of the nonlinear unit. The others
+are not of the current RTL.
 
+* The engine RTL of f77660a has every change below except the resets of the
+  walk, band, fetch and range registers of gw_seq that followed it. Its worst
+  path is the one of fba211f with one cell more. The run took 2 hours 44
+  minutes in Yosys.
 * The RTL of fba211f has the registered reads-done flags, the full read runs
   and the slot sizing fix. It does not have the later resets of control
   registers, the abort fix in gw_seq_track, the channel blocks of narrow 1×1
@@ -687,6 +717,20 @@ Nonlinear unit
      - Check
      - Result
      - Target
+   * - a67881d
+     - Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB
+       and served over AXI from a memory image, every flop starting at zero,
+       records and all 174 output bytes compared with the model
+     - passed (1,407 cycles, 2 minutes 34 seconds)
+     - ``make nlu-gate-test``
+   * - a67881d
+     - Reset from X, then an ``ID`` read
+     - passed (1 minute 31 seconds)
+     - ``make nlu-gate-reset``
+   * - a67881d
+     - The four descriptors started from X
+     - passed (1,407 cycles, all 174 bytes, 4 minutes 46 seconds)
+     - ``make nlu-gate-test-x``
    * - 2a44a76
      - Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB
        and served over AXI from a memory image, every flop starting at zero,
@@ -743,9 +787,10 @@ gw_nlu_reduce shows no valid, ready or last signal of those units unknown
 after reset. Bytes 11 to 15 of that word were written known into the output
 buffer and are unknown on W, so the unknown value is likely to arise between
 the output buffer's write port and the W channel, in the buffer's macro model
-or the write data path of gw_dma. It has not been traced further. The netlist
-of 2a44a76 does not have the resets of the walker's, cursor's, evaluator's and
-sum stream's control registers that followed it.
+or the write data path of gw_dma. It was not traced further, because the later commit a67881d gave the
+walker's, cursor's, evaluator's and sum stream's control registers a reset,
+and on its netlist the case passes from X. Which of those registers held the
+unknown value was not determined.
 
 Unknown values from synthesis
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -182,22 +182,23 @@ AXI handshake stalled with probability 0.1):
 | Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
 | Outputs of every case within 1/2 + ε of the exact value | all | all | `make nlu-test` (checked when each case is generated) |
 | Constrained-random runs outside CI, seeds 2001 to 2150 | all pass | 150 passed, 2,589 descriptors accepted and 96 pushes refused, no draw left unsolved | `make nlu-soak NLU_SOAK_SEEDS=150 NLU_SOAK_BASE=2001` |
-| RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,215 of 3,231), 99.3% branches (872 of 878), 173 of 173 bins, every covergroup of the test plan declared, 118 cases passed | `make nlu-coverage` |
+| RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,250 of 3,266), 99.3% branches (878 of 884), 173 of 173 bins, every covergroup of the test plan declared, 118 cases passed | `make nlu-coverage` |
 | In-order completion, and the causes of the records of error and abort drains | proof | bounded proofs, 24 steps for the order and 22 steps for the drains | `make formal` (`formal/nlu`) |
-| Mutants of the block's own table | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (21 minutes in `make ci`) | `make nlu-mutants` |
-| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 547.2 ps (33 cells, from the rows per command of the sequencer's pass cursor to the OUT lead of gw_nlu_seq_walk), 265.5 ps with high-fanout nets unbuffered | `make synth-nlu` |
-| Netlist: cells, area, RAM and register-file macros | none | 467,084 cells, 128,123 µm², 192 macros | `make synth-nlu` |
+| Mutants of the block's own table | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (11 minutes in `make ci`) | `make nlu-mutants` |
+| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 506.6 ps (39 cells, from the rows per command of the sequencer's pass cursor to the OUT lead of gw_nlu_seq_walk), 254.8 ps with high-fanout nets unbuffered | `make synth-nlu` |
+| Netlist: cells, area, RAM and register-file macros | none | 466,606 cells, 127,992 µm², 192 macros | `make synth-nlu` |
 | Layout units that pass | all 15 | 9 pass, gw_nlu_out_buf_flat fails hold repair in CTS after two attempts, the other 5 not laid out or stopped (see the known issues) | `make pnr-unit` |
 | Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB and served over AXI from a memory image, every flop starting at zero, records and all 174 output bytes compared with the model | pass | passed (1,407 cycles) | `make nlu-gate-test` |
 | The netlist from X with the platform's cell models, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | pass | passed | `make nlu-gate-reset` |
-| The four descriptors started from X | pass | failed, unknown W data at the first W beat, about cycle 400 (see the known issues) | `make nlu-gate-test-x` |
+| The four descriptors started from X | pass | passed (1,407 cycles, all 174 bytes) | `make nlu-gate-test-x` |
 
-The `make synth-nlu` rows are from commit 2a44a76, which has the four table
-sets but not the later resets of control registers, and the gate-level rows
-from its netlist with the current testbenches. As for the engine, slack
-before placement is not a sign-off figure. `doc/implementation.rst` gives the
-synthesis runs, the layout units with their results, and the gate-level runs
-with the traces of the failure from X.
+The `make synth-nlu` rows are from commit a67881d, the current RTL of the
+block, and the gate-level rows from its netlist with the current testbenches.
+The case from X failed on the two netlists before it, and passes since the
+walker, cursor, evaluator and sum stream reset their control registers. As
+for the engine, slack before placement is not a sign-off figure.
+`doc/implementation.rst` gives the synthesis runs, the layout units with their
+results, and the gate-level runs with the traces of the failures from X.
 
 The outcomes of the specification's "Errors and abort" section where a
 completion meets an abort, an error meets an abort drain and SLVERR meets
@@ -216,12 +217,12 @@ every `unit-nlu-*` target, `make nlu-test` (113 cases passed) and
 are from that run. Of the block's mutant table, the rows of the sequencer,
 evaluator and reduce units (N06 to N15, N21 to N25) were run again with
 `dv/mutants/mutants.py --block nlu run --units seq,eval,reduce`, which
-gave 13 killed, 1 proved equivalent and 1 waived. The whole table and
-`make formal` were not run on this change, so their rows are from before it.
-The coverage row is from the later run described above. The four sets add 64
+gave 13 killed, 1 proved equivalent and 1 waived. The coverage, formal and
+mutant rows are from the last `bash .ci/run`, on commit dd53c07, which has
+every change above. The four sets add 64
 register-file macros (192 macros and 176 register files in all, about
 17,612 µm² of macro area by the macro sizes in `gw_ram_rf`). The block's
-area in `make synth-nlu` went from 109,811 µm² on a82a0b1 to 128,123 µm².
+area in `make synth-nlu` went from 109,811 µm² on a82a0b1 to 127,992 µm².
 
 ## Measured results
 
@@ -241,12 +242,12 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Gap, two 1×1 14×14 layers of eight groups | ≤ 64 cycles | 0 | `make perf` (`perf_param_gap_1x1`) |
 | Gap, reader of a tensor written by two layers | ≤ 64 cycles | 0 | `make perf` (`perf_concat_gap`) |
 | Accuracy, 40 layers against onnxruntime float Conv, within 1 LSB | ≥ 99.5% | 100% (71,960 outputs) | `make accuracy` |
-| RTL line coverage, top-level cases | ≥ 90% | 98.9% (3,308 of 3,345) | `make coverage` |
-| RTL branch coverage, top-level cases | ≥ 90% | 97.3% (1,239 of 1,273) | `make coverage` |
-| Covergroup bins of the test plan | all declared bins | 118 of 118 | `make coverage` |
+| RTL line coverage, top-level cases | ≥ 90% | 98.8% (3,357 of 3,397) | `make coverage` |
+| RTL branch coverage, top-level cases | ≥ 90% | 97.3% (1,250 of 1,285) | `make coverage` |
+| Covergroup bins of the test plan | all declared bins | 122 of 122 | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 527.7 ps on commit fba211f (see `doc/implementation.rst`) | `make synth` |
-| Full-size netlist: cells, area, RAM macros | none | 1,575,905 cells, 295,334 µm², 44 macros on commit fba211f | `make synth` |
+| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 498.0 ps on commit f77660a (see `doc/implementation.rst`) | `make synth` |
+| Full-size netlist: cells, area, RAM macros | none | 1,585,037 cells, 296,137 µm², 44 macros on commit f77660a | `make synth` |
 | Reduced netlist: cells, area, RAM macros, worst setup slack before placement | none | 864,742 cells, 141,607 µm², 15 macros, 504.1 ps on commit fd62bf5 (see `doc/implementation.rst`) | `make synth-reduced` |
 | Layout units of the reduced configuration that pass | all 26 | 11 laid out, all passing, the rest not laid out or stopped (see `doc/implementation.rst`) | `make pnr-unit` |
 | Constrained-random runs, seeds 1 to 64 of 24 layers, every `randomize()` call solved | all pass | 64 passed, 1,668 layers drawn with 73 malformed pushes, no draw left unsolved (segment and layer mix in `doc/testbench.rst`, section "Random layers") | `dv/run_tests.py "rand_s*"` |
@@ -291,12 +292,11 @@ yet built, or a weakness found by review. Failing cases are also listed in
   follow the clock at one of its registers, and units laid out before that
   change used a fixed 140 ps for the driving flops' insertion delay
   (`doc/implementation.rst`, section "Corners and input delays").
-- `make synth` was last run on commit fba211f, before the resets of control
-  registers, the abort fix, the channel blocks of narrow 1×1 layers and the
-  register modules shared with the nonlinear unit. Synthesis slack is
-  measured before placement, with no wires and an estimate for the buffering
-  of high-fanout nets, so it is not a sign-off figure (`doc/implementation.rst`,
-  section "Synthesis").
+- `make synth` was last run on commit f77660a, before the resets that the
+  sequencer's walk, band, fetch and range registers got later. Synthesis
+  slack is measured before placement, with no wires and an estimate for the
+  buffering of high-fanout nets, so it is not a sign-off figure
+  (`doc/implementation.rst`, section "Synthesis").
 - Depthwise 3×3 56×56 with 64 channels keeps the array 76.4% busy in planar
   output (`perf_dw_56x56`) and 78.9% into a row-interleaved output
   (`perf_dw_56x56_interleaved`), against the 80% target, and 74.6% with every
@@ -327,15 +327,6 @@ yet built, or a weakness found by review. Failing cases are also listed in
   them. After two attempts this is listed as a miss with that figure
   (`make pnr-unit UNIT=gw_nlu_out_buf_flat`). The engine's macro units are
   likely to meet the same problem.
-- Started from X (`make nlu-gate-test-x`), the nonlinear unit's gate case
-  fails on the netlist of 2a44a76 at its first W beat (about cycle 400), whose
-  strobed bytes are all unknown. The reset of the walker's group-fit counter
-  took it past cycle 387, where it stopped on a82a0b1. The unknown value
-  appears to arise between the output buffer's write port and the W channel
-  and has not been traced further. The same case passes with every flop
-  starting at zero (`make nlu-gate-test`), and the reset check from X passes
-  (`make nlu-gate-reset`). The later resets of control registers have not
-  been synthesized (`doc/implementation.rst`, section "Gate level").
 - The nonlinear unit's in-order completion is proved to 24 steps only, and
   the records of its error and abort drains to 22 steps (`make formal`,
   `formal/nlu`). PDR and k-induction with queue-entry invariants did not
@@ -415,14 +406,12 @@ yet built, or a weakness found by review. Failing cases are also listed in
   if the fetch walker merged the requests of a block's channels into one.
   Narrow inputs that are not dense, or read at stride 2, still take one burst
   per row.
-- `bash .ci/run` takes more than its aim of 30 minutes. The last run, with
-  the nonlinear unit's mutants added, took 63 minutes 51 seconds on this
-  8-core machine beside two layout runs and the gate-level simulations. The
-  engine's coverage build and its 286 top-level cases (63 minutes in that
-  run) are the longest check, and the nonlinear unit's coverage cases (28
-  minutes) and both mutant tables (21 and 31 minutes) ran beside it. A run
-  with the coverage build and simulations on all eight cores was slower, so
-  that change was not kept.
+- `bash .ci/run` takes about its aim of 30 minutes. The last run, on commit
+  dd53c07 with an empty home folder, took 30 minutes 28 seconds beside a
+  synthesis of each block. The engine's coverage build and its 288
+  top-level cases (30 minutes) are the longest check, and the nonlinear
+  unit's coverage cases (14 minutes) and both mutant tables (11 and 16
+  minutes) ran beside it.
 - The formal proofs are bounded (11 to 14 steps for the DMA, 20 and 26 for
   completion order) except the 4 KiB rule and the read and write burst counts.
   They reach one whole request of each kind and two queued layers, but not a

@@ -780,14 +780,14 @@ of a82a0b1 were measured with the testbenches of 52d4527, and those of
 reset, push, poll and record steps with the engine's.
 
 On the netlist of 2a44a76 the case from X runs past cycle 387, where the
-group-fit counter stopped it on a82a0b1. The first W beat (address
-0x10002000, strobes 0xFFF8) carries unknown data in every strobed byte. A
-dump of the top and of gw_nlu_out, gw_nlu_table, gw_nlu_eval and
-gw_nlu_reduce shows no valid, ready or last signal of those units unknown
-after reset. Bytes 11 to 15 of that word were written known into the output
-buffer and are unknown on W, so the unknown value is likely to arise between
-the output buffer's write port and the W channel, in the buffer's macro model
-or the write data path of gw_dma. It was not traced further, because the later commit a67881d gave the
+group-fit counter stopped it on a82a0b1. The first W beat (address 0x10002000,
+strobes 0xFFF8) carries unknown data in every strobed byte. A dump of the top
+and of gw_nlu_out, gw_nlu_table, gw_nlu_eval and gw_nlu_reduce shows no valid,
+ready or last signal of those units unknown after reset. Bytes 11 to 15 of
+that word were written known into the output buffer and are unknown on W, so
+the unknown value is likely to arise between the output buffer's write port
+and the W channel, in the buffer's macro model or the write data path of
+gw_dma. It was not traced further, because the later commit a67881d gave the
 walker's, cursor's, evaluator's and sum stream's control registers a reset,
 and on its netlist the case passes from X. Which of those registers held the
 unknown value was not determined.

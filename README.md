@@ -208,8 +208,9 @@ DECERR were checked with `make nlu-model-test` (170 passed), `make nlu-test`
 `abort_meets_error` the DECERR response came 475 cycles after the abort, so
 the descriptor took the error cause and the one behind it was cancelled.
 `make nlu-soak NLU_SOAK_SEEDS=40 NLU_SOAK_BASE=3001` passed all 40 seeds, and
-none of them drew a descriptor that meets both responses. `make nlu-perf`, `make formal` and the mutant tables were not run on this
-change.
+none of them drew a descriptor that meets both responses. `make nlu-perf` was
+not run on this change, and `make formal` and both mutant tables ran on it in
+the last `bash .ci/run`.
 
 The change to four table sets was checked with `make lint`, `make elab`,
 every `unit-nlu-*` target, `make nlu-test` (113 cases passed) and

@@ -594,6 +594,14 @@ list, because ``syn/pnr_report.py`` fails a unit without a clock.
      - 43.5
      - 3.42
      - ``make pnr-unit``
+   * - gw_nlu_reduce_tree
+     - 15,445
+     - 78.7
+     - 911.9 / 1,283.9
+     - 49.7 / 30.6
+     - 22.0
+     - 6.31
+     - ``make pnr-unit``
 
 These units have every net routed and no router DRC violation, and
 ``syn/pnr_report.py`` passes them. gw_nlu_seq_admit, gw_nlu_seq_write and
@@ -601,7 +609,10 @@ gw_nlu_recip were laid out on the RTL of f77660a, which is the current RTL of
 all three, with the fixed 140 ps in the minimum input delay. gw_nlu_exp_step
 was laid out on f85076b, its current RTL, with the input delays taken from the
 clock at one of its registers, in its second run. The first was killed by the
-kernel for lack of memory in detailed routing. gw_nlu_seq_write
+kernel for lack of memory in detailed routing. gw_nlu_reduce_tree was laid out
+on e82032b, its current RTL, in its second run, on a machine without other
+jobs, which shows how much of the other runtimes is contention. The first was
+stopped in detailed routing to free memory. gw_nlu_seq_write
 passed on its third start. The first was stopped in detailed routing and the
 second ended with a restart of the machine, both in detailed routing.
 gw_nlu_seq_progress was laid out before the change to four table sets, which
@@ -626,9 +637,9 @@ The other units have no figure:
 
    * - Unit
      - State
-   * - gw_nlu_csr_flat, gw_nlu_reduce_tree
-     - Stopped in the first pass of detailed routing at 6.6 and 5.3 GB to
-       free memory for other checks.
+   * - gw_nlu_csr_flat
+     - Stopped in the first pass of detailed routing at 6.6 GB to free
+       memory for other checks.
    * - gw_nlu_reduce_lookup, gw_nlu_seq_walk
      - Stopped, the first at the start of detailed routing and the second in
        placement, to free memory for other checks.

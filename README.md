@@ -318,7 +318,8 @@ yet built, or a weakness found by review. Failing cases are also listed in
   are laid out and pass (`make pnr-unit`), one of them (gw_nlu_seq_progress)
   on RTL before the four table sets, and gw_nlu_out_buf_flat fails (see
   below). gw_nlu_csr_flat and gw_nlu_reduce_lookup have no figure yet,
-  and gw_nlu_table_flat has not been laid out. The block is therefore not part of any release.
+  and gw_nlu_table_flat has not been laid out. The block is therefore not
+  part of any release.
 - gw_nlu_out_buf_flat, the 16 RAM banks of the nonlinear unit's output
   buffer, fails its layout in CTS, where hold repair stops at its buffer
   limit with 1,223 endpoints below zero and a worst hold slack of −262.0 ps

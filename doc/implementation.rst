@@ -610,6 +610,14 @@ list, because ``syn/pnr_report.py`` fails a unit without a clock.
      - 37.0
      - 10.35
      - ``make pnr-unit``
+   * - gw_nlu_reduce_lookup
+     - 10,833
+     - 90
+     - 784.0 / 1,048.4
+     - 37.9 / 28.6
+     - 18.7
+     - 6.79
+     - ``make pnr-unit``
 
 These units have every net routed and no router DRC violation, and
 ``syn/pnr_report.py`` passes them. gw_nlu_seq_admit, gw_nlu_seq_write and
@@ -622,7 +630,8 @@ on e82032b, its current RTL, in its second run, on a machine without other
 jobs, which shows how much of the other runtimes is contention. The first was
 stopped in detailed routing to free memory. gw_nlu_seq_walk was laid out the
 same way on e82032b, which has the resets of its control registers, after two
-starts on earlier RTL had been stopped. gw_nlu_seq_write
+starts on earlier RTL had been stopped, and gw_nlu_reduce_lookup on e82032b
+after one start had been stopped. gw_nlu_seq_write
 passed on its third start. The first was stopped in detailed routing and the
 second ended with a restart of the machine, both in detailed routing.
 gw_nlu_seq_progress was laid out before the change to four table sets, which
@@ -650,10 +659,6 @@ The other units have no figure:
    * - gw_nlu_csr_flat
      - Stopped in the first pass of detailed routing at 6.6 GB to free
        memory for other checks.
-   * - gw_nlu_reduce_lookup
-     - Stopped at the start of detailed routing to free memory for other
-       checks, and started again on e82032b. The second run was still in
-       detailed routing when these figures were entered.
    * - gw_nlu_table_flat
      - Not laid out. With four table sets it holds 128 register files.
 

@@ -187,7 +187,7 @@ AXI handshake stalled with probability 0.1):
 | Mutants of the block's own table | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (11 minutes in `make ci`) | `make nlu-mutants` |
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 506.6 ps (39 cells, from the rows per command of the sequencer's pass cursor to the OUT lead of gw_nlu_seq_walk), 254.8 ps with high-fanout nets unbuffered | `make synth-nlu` |
 | Netlist: cells, area, RAM and register-file macros | none | 466,606 cells, 127,992 µm², 192 macros | `make synth-nlu` |
-| Layout units that pass | all 15 | 11 pass, gw_nlu_out_buf_flat fails hold repair in CTS after two attempts, the other 3 not laid out or stopped (see the known issues) | `make pnr-unit` |
+| Layout units that pass | all 15 | 12 pass, gw_nlu_out_buf_flat fails hold repair in CTS after two attempts, gw_nlu_csr_flat and gw_nlu_table_flat have no figure (see the known issues) | `make pnr-unit` |
 | Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB and served over AXI from a memory image, every flop starting at zero, records and all 174 output bytes compared with the model | pass | passed (1,407 cycles) | `make nlu-gate-test` |
 | The netlist from X with the platform's cell models, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | pass | passed | `make nlu-gate-reset` |
 | The four descriptors started from X | pass | passed (1,407 cycles, all 174 bytes) | `make nlu-gate-test-x` |
@@ -276,7 +276,7 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built, or a weakness found by review. Failing cases are also listed in
 `dv/known_failures.txt`, so they run in every `make test` without failing it.
 
-- `make pnr` has laid out 12 of the engine's 26 layout units and 11 of the
+- `make pnr` has laid out 12 of the engine's 26 layout units and 12 of the
   nonlinear unit's 15, and has not been run as a whole. Every engine unit
   laid out passes, gw_acc_buf_flat with 0.7 ps of BC hold slack after
   routing. The other engine units, among them the RAM macro units
@@ -314,10 +314,10 @@ yet built, or a weakness found by review. Failing cases are also listed in
   runs at the write channel's rate. The target has been attempted twice, so
   this is the best figure that keeps every other target
   (`doc/nlu/architecture.rst`, section "Sequencer").
-- The nonlinear unit's layout is incomplete. Eleven of its 15 layout units
+- The nonlinear unit's layout is incomplete. Twelve of its 15 layout units
   are laid out and pass (`make pnr-unit`), one of them (gw_nlu_seq_progress)
   on RTL before the four table sets, and gw_nlu_out_buf_flat fails (see
-  below). gw_nlu_csr_flat and gw_nlu_reduce_lookup have no figure yet,
+  below). gw_nlu_csr_flat was stopped in detailed routing without a figure,
   and gw_nlu_table_flat has not been laid out. The block is therefore not
   part of any release.
 - gw_nlu_out_buf_flat, the 16 RAM banks of the nonlinear unit's output

@@ -5,9 +5,10 @@ read_verilog $::env(TIMING_NETLIST)
 link_design $::env(TIMING_TOP)
 read_sdc $::env(TIMING_SDC)
 
-# The reset net has no buffers before placement and fans out to every control
-# flop, so its paths are left to the layout flow. Only data pins are timed here.
-set_false_path -from [get_ports rst_n]
+# The reset port has no driving cell of its own and fans out to every control flop and,
+# through the reset gating, to the handshake outputs. It is given a strong buffer, and
+# its net is timed as a buffer tree below like every other net of high fanout.
+set_driving_cell -lib_cell BUFx24_ASAP7_75t_R -pin Y [get_ports rst_n]
 
 set report [open $::env(TIMING_REPORT) w]
 
@@ -52,8 +53,10 @@ foreach line [split $fanout_report "\n"] {
   if {![regexp {^(\S+)\s+\d+\s+(\d+)\s+-?\d+ \(VIOLATED\)} $line -> pin_name fanout]} {
     continue
   }
-  # input ports have no driving cell, so only leaf drivers need a tree
   set driver [get_pins -quiet $pin_name]
+  if {$driver eq ""} {
+    set driver [get_ports -quiet $pin_name]
+  }
   if {$driver eq ""} {
     continue
   }
@@ -75,4 +78,11 @@ report_tns -digits 1 >> $::env(TIMING_REPORT)
 # worst paths, one per endpoint
 report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 \
   -unique_paths_to_endpoint -fields {fanout} -digits 1 \
+  >> $::env(TIMING_REPORT)
+
+# reset to the gated handshake outputs
+set report [open $::env(TIMING_REPORT) a]
+puts $report "section reset outputs"
+close $report
+report_checks -from [get_ports rst_n] -to [all_outputs] -path_delay max -digits 1 \
   >> $::env(TIMING_REPORT)

@@ -49,6 +49,9 @@ def main():
     if "section unbuffered" not in text or "section buffered" not in text:
         fail("report lacks the unbuffered or the buffered section")
     unbuffered, buffered = text.split("section buffered", 1)
+    if "section reset outputs" not in buffered:
+        fail("report lacks the reset outputs section")
+    buffered, reset = buffered.split("section reset outputs", 1)
     raw_worst = float(field(unbuffered, r"^worst slack max (-?[\d.]+)$", "unbuffered worst slack"))
     raw_tns = float(field(unbuffered, r"^tns max (-?[\d.]+)$", "unbuffered total negative slack"))
     trees = int(field(buffered, r"^trees (\d+)$", "buffer tree count"))
@@ -61,6 +64,9 @@ def main():
         fail("netlist has no cells")
     if abs(found[0][0] - worst) > 0.1:
         fail(f"worst slack {worst} does not match the first path ({found[0][0]})")
+    reset_paths = paths(reset)
+    if not reset_paths:
+        fail("no timed path from rst_n to an output")
 
     print(f"cells            {cells}")
     print(f"area             {area:.1f} um2")
@@ -70,11 +76,15 @@ def main():
     print(f"worst slack      {worst:.1f} ps")
     print(f"total negative   {tns:.1f} ps")
     print(f"worst path       {found[0][1]} -> {found[0][2]}, {found[0][3]} levels")
+    print(f"reset to output  worst slack {reset_paths[0][0]:.1f} ps, {reset_paths[0][2]}, "
+          f"{reset_paths[0][3]} levels")
     print("worst endpoints (slack ps, levels, start -> end):")
     for slack, start, end, levels in found[:PATHS_LISTED]:
         print(f"  {slack:9.1f} {levels:3d}  {start} -> {end}")
     if worst < 0:
         fail(f"setup slack is negative ({worst:.1f} ps)")
+    if reset_paths[0][0] < 0:
+        fail(f"setup slack from rst_n to an output is negative ({reset_paths[0][0]:.1f} ps)")
 
 
 if __name__ == "__main__":

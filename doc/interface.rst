@@ -471,7 +471,9 @@ status bit in the cycle in which software clears it, the bit stays set.
 
 The staging registers hold their values after a push, so software rewrites only
 the fields that change. All staging bits not named above are reserved and must
-be zero. Record registers read as zero when no record is held.
+be zero. Bits that no field names read as zero, and so do the WO registers.
+The staging registers store all 32 bits, reserved bits included. Record
+registers read as zero when no record is held.
 
 Descriptor push
 ---------------
@@ -678,9 +680,12 @@ changed.
 Requests that meet in the error logic have these outcomes.
 
 * A layer that completes while a ``CTRL.ABORT`` write is taking effect can
-  get either OK or ABORT. With OK, the abort is charged to the next layer not
-  yet completed, and when no accepted layer is left it acts as an abort with
-  no layer in flight.
+  get either OK or ABORT. A layer whose record is written on the edge on
+  which the write takes effect has completed. One whose record is written in
+  either of the two cycles after that can get either OK or ABORT, and an
+  earlier write gives ABORT. With OK, the abort is charged to the next layer
+  not yet completed, and when no accepted layer is left it acts as an abort
+  with no layer in flight.
 * An abort written while the engine drains after an error or an earlier abort
   is charged to the oldest layer not yet completed when that layer is older
   than the failing layer, which it then replaces. Otherwise it has no
@@ -699,6 +704,9 @@ Every accepted descriptor gets exactly one record, in push order. A record
 holds the tag, the cause, the saturation count, the active and busy cycle
 counts and the first and last beat times. For the failing and the cancelled
 layers the counts cover what ran before the drain, so they depend on timing.
+A layer with no beat has ``REC_BUSY``, ``REC_FIRST_BEAT`` and
+``REC_LAST_BEAT`` zero, and one that never left the queue also has
+``REC_ACTIVE`` zero.
 ``IRQ_STATUS.DONE`` is set when any record is written. The interrupt outputs
 are level signals that stay high while the status bit and its enable are set.
 
@@ -712,7 +720,9 @@ back-to-back layers A and B, pushed before A's first beat, is
 Utilization and gap are measured under these test conditions: read latency
 drawn uniformly from 50 to 300 cycles per burst, data returned in order,
 write-response latency drawn from the same range, and each R, W, AR and AW
-handshake stalled with probability 0.1 per cycle.
+handshake stalled with probability 0.1 per cycle. Latency counts from a
+burst's address handshake to its first data beat. The figures are for dense
+tensors with 16-byte-aligned bases unless a row names another layout.
 
 .. list-table::
    :header-rows: 1

@@ -417,9 +417,11 @@ clears it, the bit stays set.
      - Any write removes the head record. Ignored when no record is held.
 
 The staging registers hold their values after a push. Staging bits not named
-above are reserved and must be zero. Record registers read as zero when no
-record is held. The causes are those of the convolution engine: 0 OK,
-3 SLVERR, 4 DECERR, 5 ABORTED, 6 CANCELLED.
+above are reserved and must be zero. Bits that no field names read as zero,
+and so do the WO registers. The staging registers store all 32 bits, reserved
+bits included. Record registers read as zero when no record is held. The
+causes are those of the convolution engine: 0 OK, 3 SLVERR, 4 DECERR,
+5 ABORTED, 6 CANCELLED.
 
 Descriptor push
 ---------------
@@ -542,9 +544,11 @@ both.
 Writing ``CTRL.ABORT`` while any descriptor is pending issues no new burst,
 drains in the same way, and then ends every descriptor not yet completed:
 those that had left the queue with an ABORTED record and those still in it
-with a CANCELLED record. ``ERR_STATUS.ABORT`` is set when the write takes
-effect. An abort while nothing is pending, which includes a write in the cycle
-in which the last pending descriptor gets its record, does nothing. The record
+with a CANCELLED record. From eight cycles after the error response, or after
+the ``CTRL.ABORT`` write, no new burst is issued and no new beat starts.
+``ERR_STATUS.ABORT`` is set when the write takes effect. An abort while
+nothing is pending, which includes a write in the cycle in which the last
+pending descriptor gets its record, does nothing. The record
 written in the cycle after the write takes effect can still be OK, so a
 descriptor that completes as the abort is written gets either OK or ABORTED,
 and software must accept both. No later record of the drain is OK. When the

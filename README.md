@@ -250,7 +250,7 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 498.0 ps on commit f77660a (see `doc/implementation.rst`) | `make synth` |
 | Full-size netlist: cells, area, RAM macros | none | 1,585,037 cells, 296,137 µm², 44 macros on commit f77660a | `make synth` |
 | Reduced netlist: cells, area, RAM macros, worst setup slack before placement | none | 864,742 cells, 141,607 µm², 15 macros, 504.1 ps on commit fd62bf5 (see `doc/implementation.rst`) | `make synth-reduced` |
-| Layout units of the reduced configuration that pass | all 26 | 11 laid out, all passing, the rest not laid out or stopped (see `doc/implementation.rst`) | `make pnr-unit` |
+| Layout units of the reduced configuration that pass | all 26 | 12 laid out, all passing, the rest not laid out or stopped (see `doc/implementation.rst`) | `make pnr-unit` |
 | Constrained-random runs, seeds 1 to 64 of 24 layers, every `randomize()` call solved | all pass | 64 passed, 1,668 layers drawn with 73 malformed pushes, no draw left unsolved (segment and layer mix in `doc/testbench.rst`, section "Random layers") | `dv/run_tests.py "rand_s*"` |
 | One four-lane layer on the reduced netlist of fd62bf5, started from X and with every flop at zero, and reset from X | pass | passed, the layer in 535 cycles (see `doc/implementation.rst`) | `make gate-test-x`, `make gate-test`, `make gate-reset` |
 

@@ -625,7 +625,10 @@ read rate, so the last slots keep the planned size.
 
 ``make perf`` gives the figures below for this layer against the 80% target,
 with the plans that were tried and not kept. The last row is a measurement
-listed with the others, with every read latency at 300 cycles.
+listed with the others, with every read latency at 300 cycles. The tensors
+are dense with 16-byte-aligned bases. The figures as built are the range over
+12 latency draws of each case (its own seed and seeds 301 to 311), and the
+others are from the case's own seed.
 
 .. list-table::
    :header-rows: 1
@@ -637,9 +640,9 @@ listed with the others, with every read latency at 300 cycles.
      - Read latency 300 (``perf_dw_56x56_rd300``)
      - Other effects
    * - As built
-     - 76.4%
-     - 78.9%
-     - 74.6%
+     - 75.1% to 76.4%
+     - 78.8% to 80.5%
+     - 74.0% to 75.3%
      -
    * - The last group of a layer written in slots of 8 rows rather than 14
        (28-beat write bursts)

@@ -234,9 +234,10 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Measure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Array utilization, 3×3 stride 1, 56×56, 64 → 64 | ≥ 90% | 96.3% | `make perf` (`perf_conv3x3_56x56`) |
-| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 76.4% | `make perf` (`perf_dw_56x56`) |
-| Array utilization, the same layer into a row-interleaved output | ≥ 80% | 78.9% | `make perf` (`perf_dw_56x56_interleaved`) |
-| Array utilization, the depthwise layer with every read latency at 300 cycles | ≥ 80%, applied at the top of the latency range | 74.6% | `make perf` (`perf_dw_56x56_rd300`) |
+| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 75.1% to 76.4% | `make perf` (`perf_dw_56x56`) |
+| Array utilization, the same layer with input and output bases at byte offsets | ≥ 80% | 73.3% to 74.1% | `dv/run_tests.py --perf` (`perf_dw_56x56` with `"offset": "random"` on input and output) |
+| Array utilization, the same layer into a row-interleaved output | ≥ 80% | 78.8% to 80.5% | `make perf` (`perf_dw_56x56_interleaved`) |
+| Array utilization, the depthwise layer with every read latency at 300 cycles | ≥ 80%, applied at the top of the latency range | 74.0% to 75.3% | `make perf` (`perf_dw_56x56_rd300`) |
 | Gap, two independent 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_back_to_back`) |
 | Gap, chained 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_chain_56x56`) |
 | Gap, two depthwise 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_dw_back_to_back`) |
@@ -253,6 +254,12 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Layout units of the reduced configuration that pass | all 26 | 12 laid out, all passing, the rest not laid out or stopped (see `doc/implementation.rst`) | `make pnr-unit` |
 | Constrained-random runs, seeds 1 to 64 of 24 layers, every `randomize()` call solved | all pass | 64 passed, 1,668 layers drawn with 73 malformed pushes, no draw left unsolved (segment and layer mix in `doc/testbench.rst`, section "Random layers") | `dv/run_tests.py "rand_s*"` |
 | One four-lane layer on the reduced netlist of fd62bf5, started from X and with every flop at zero, and reset from X | pass | passed, the layer in 535 cycles (see `doc/implementation.rst`) | `make gate-test-x`, `make gate-test`, `make gate-reset` |
+
+The depthwise rows are for dense tensors with 16-byte-aligned bases, except
+where a row names byte offsets. Each range is over the case's own seed and
+seeds 301 to 311, run as copies of the case that differ only in `seed`
+through `dv/run_tests.py --perf --cases`, the command of `make perf`. The
+byte-offset row is over seeds 81 and 301 to 305.
 
 The RTL output of every accuracy layer is compared byte for byte with the
 reference model by the testbench, and the model's output is compared with
@@ -298,15 +305,19 @@ yet built, or a weakness found by review. Failing cases are also listed in
   slack is measured before placement, with no wires and an estimate for the
   buffering of high-fanout nets, so it is not a sign-off figure
   (`doc/implementation.rst`, section "Synthesis").
-- Depthwise 3×3 56×56 with 64 channels keeps the array 76.4% busy in planar
-  output (`perf_dw_56x56`) and 78.9% into a row-interleaved output
-  (`perf_dw_56x56_interleaved`), against the 80% target, and 74.6% with every
-  read latency at 300 cycles (`perf_dw_56x56_rd300`, a measurement listed with
-  them), all from `make perf`. The read channel runs close to the rate that
-  the handshake stalls allow, and most idle cycles fall at the start of the
-  layer, in waits for output buffer space and after the last read. The target
-  has been attempted seven times, so these are the best figures that keep
-  every other target (`doc/architecture.rst`, section "Depthwise throughput").
+- Depthwise 3×3 56×56 with 64 channels on dense tensors with 16-byte-aligned
+  bases keeps the array 75.1% to 76.4% busy in planar output
+  (`perf_dw_56x56`) and 78.8% to 80.5% into a row-interleaved output
+  (`perf_dw_56x56_interleaved`, 3 of 12 latency draws at 80% or more),
+  against the 80% target, and 74.0% to 75.3% with every read latency at 300
+  cycles (`perf_dw_56x56_rd300`, a measurement listed with them), over 12
+  latency draws each from `make perf`. With the input and output bases at
+  byte offsets the planar figure is 73.3% to 74.1%. The read channel runs
+  close to the rate that the handshake stalls allow, and most idle cycles
+  fall at the start of the layer, in waits for output buffer space and after
+  the last read. The target has been attempted seven times, so these are the
+  best figures that keep every other target (`doc/architecture.rst`,
+  section "Depthwise throughput").
 - The nonlinear unit's SOFTMAX_S at 16-bit output on a 56×56×64
   row-interleaved tensor takes 1.250 cycles per read beat, 47,894 cycles for
   38,304 read beats where 1.25 allows 47,880 (`nlu_perf_softmax_s16_rows`,

@@ -172,11 +172,11 @@ AXI handshake stalled with probability 0.1):
 |---|---|---|---|
 | Cycles per beat of the busier channel, 56×56×64, SIGMOID and TANH at 8-bit and 16-bit output, both layouts | ≤ 1.25 | 1.129 to 1.173 | `make nlu-perf` (`nlu_perf_sigmoid*`, `nlu_perf_tanh*`) |
 | The same, every other softmax case (SOFTMAX_C at both widths and SOFTMAX_S at 8-bit output in both layouts, SOFTMAX_S at 16-bit output planar) | ≤ 1.25 | 1.129 to 1.186 | `make nlu-perf` (`nlu_perf_softmax_*`) |
-| The same, SOFTMAX_S at 16-bit output, row-interleaved | ≤ 1.25 | 1.250, 47,894 cycles for 38,304 read beats, 14 cycles over (missed, see the known issues) | `make nlu-perf` (`nlu_perf_softmax_s16_rows`) |
+| The same, SOFTMAX_S at 16-bit output, row-interleaved | ≤ 1.25 | 1.240 to 1.252 with the input base at a byte offset (47,506 to 47,946 cycles for 38,304 read beats), 1.257 to 1.264 with a 16-byte-aligned input base (47,306 to 47,556 cycles for 37,632 read beats) (missed, see the known issues) | `make nlu-perf` (`nlu_perf_softmax_s16_rows`) |
 | Idle cycles of the busier channel between back-to-back independent descriptors, beyond the first table fill | ≤ 64 | 0 to 3 | `make nlu-perf` (`nlu_perf_back_to_back_*`) |
 | The same, a 1×1×1 descriptor between two 56×56×64 ones | ≤ 64 | 0 in both layouts | `make nlu-perf` (`nlu_perf_short_between_*`) |
 | The same, two 1×1×1 descriptors between two 56×56×64 ones | ≤ 64 | 0 in both layouts | `make nlu-perf` (`nlu_perf_two_short_between_*`) |
-| The same, three 1×1×1 descriptors between two 56×56×64 ones | ≤ 64 | 0 to 1 up to the fifth descriptor, then 518 planar and 725 row-interleaved before it (missed, see the known issues) | `make nlu-perf` (`nlu_perf_three_short_between_*`) |
+| The same, three 1×1×1 descriptors between two 56×56×64 ones | ≤ 64 | 0 to 1 up to the fifth descriptor, then 518 to 792 before it, and up to 1,230 with every read and write-response latency at 300 cycles (missed, see the known issues) | `make nlu-perf` (`nlu_perf_three_short_between_*`) |
 | Gap of a descriptor that reads the previous one's output | reported | 645 cycles | `make nlu-perf` (`nlu_perf_dependent`) |
 | Cycles per read beat, softmax at 16-bit output, 1,025 input bytes a plane (41×25×64) or a row-interleaved row (41×64×25) against exactly 1 KiB (32×32×64, 32×64×32) | reported | SOFTMAX_S planar 1.299 against 1.211, row-interleaved 1.557 against 1.338, SOFTMAX_C planar 1.440 against 1.370, row-interleaved 1.403 against 1.229 | `make nlu-test` (`softmax16_plane_1025`) |
 | Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
@@ -191,6 +191,16 @@ AXI handshake stalled with probability 0.1):
 | Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB and served over AXI from a memory image, every flop starting at zero, records and all 174 output bytes compared with the model | pass | passed (1,407 cycles) | `make nlu-gate-test` |
 | The netlist from X with the platform's cell models, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | pass | passed | `make nlu-gate-reset` |
 | The four descriptors started from X | pass | passed (1,407 cycles, all 174 bytes) | `make nlu-gate-test-x` |
+
+The row-interleaved SOFTMAX_S row counts cycles from the first AR to the
+last B, over the case's own seed and seeds 301 to 411, of which 11 drew a
+16-byte-aligned input base. The row of three short descriptors is over the
+own seed and seeds 301 to 311 of each of its two cases, whose layouts move
+the same bursts on equal seeds. Its figure at latency 300 is over seeds 301
+to 306 of the planar case with
+`+rd_min=300 +rd_max=300 +wr_min=300 +wr_max=300`. Seeds other than the
+case's own were run on the testbench that `make nlu-perf` builds, with the
+case's plusargs and `+seed=N`.
 
 The `make synth-nlu` rows are from commit a67881d, the current RTL of the
 block, and the gate-level rows from its netlist with the current testbenches.
@@ -215,8 +225,9 @@ the last `bash .ci/run`.
 The change to four table sets was checked with `make lint`, `make elab`,
 every `unit-nlu-*` target, `make nlu-test` (113 cases passed) and
 `make nlu-perf` (27 passed, 3 known failures), whose rate and gap rows above
-are from that run. Of the block's mutant table, the rows of the sequencer,
-evaluator and reduce units (N06 to N15, N21 to N25) were run again with
+other than the two missed ones are from that run. Of the block's mutant
+table, the rows of the sequencer, evaluator and reduce units (N06 to N15,
+N21 to N25) were run again with
 `dv/mutants/mutants.py --block nlu run --units seq,eval,reduce`, which
 gave 13 killed, 1 proved equivalent and 1 waived. The coverage, formal and
 mutant rows are from the last `bash .ci/run`, on commit dd53c07, which has
@@ -318,12 +329,15 @@ yet built, or a weakness found by review. Failing cases are also listed in
   the last read. The target has been attempted seven times, so these are the
   best figures that keep every other target (`doc/architecture.rst`,
   section "Depthwise throughput").
-- The nonlinear unit's SOFTMAX_S at 16-bit output on a 56×56×64
-  row-interleaved tensor takes 1.250 cycles per read beat, 47,894 cycles for
-  38,304 read beats where 1.25 allows 47,880 (`nlu_perf_softmax_s16_rows`,
-  `make nlu-perf`). The last group's OUT pass has no SUM pass beside it and
-  runs at the write channel's rate. The target has been attempted twice, so
-  this is the best figure that keeps every other target
+- The nonlinear unit's SOFTMAX_S at 16-bit output on a dense 56×56×64
+  row-interleaved tensor takes 1.240 to 1.252 cycles per read beat from the
+  first AR to the last B with the input base at a byte offset (47,506 to
+  47,946 cycles for 38,304 read beats), and 1.257 to 1.264 with a
+  16-byte-aligned input base (47,306 to 47,556 cycles for 37,632 read beats),
+  against 1.25 (`nlu_perf_softmax_s16_rows`, `make nlu-perf`, 112 latency
+  draws). The last group's OUT pass has no SUM pass beside it and runs at the
+  write channel's rate. The target has been attempted twice, so these are
+  the best figures that keep every other target
   (`doc/nlu/architecture.rst`, section "Sequencer").
 - The nonlinear unit's layout is incomplete. Twelve of its 15 layout units
   are laid out and pass (`make pnr-unit`), one of them (gw_nlu_seq_progress)
@@ -363,12 +377,16 @@ yet built, or a weakness found by review. Failing cases are also listed in
   induction of the equivalence scripts does not reach, and no PDR proof was
   tried.
 - Review finding N21: three 1×1×1 SIGMOID descriptors between two 56×56×64
-  SIGMOID ones leave the read channel idle for 518 cycles before the fifth
-  descriptor (725 in the row-interleaved layout) against the specification's
-  64 (`nlu_perf_three_short_between_planar` and `_rows`, `make nlu-perf`,
-  known failures). The fifth descriptor needs the plan entry of the first,
-  which is freed only by the first one's record after its last write
-  response, and its table fill starts only then. Four plan entries bound
+  SIGMOID ones leave the read channel idle for 518 to 792 cycles before the
+  fifth descriptor in either layout, and up to 1,230 with every read and
+  write-response latency at 300 cycles, against the specification's 64
+  (`nlu_perf_three_short_between_planar` and `_rows`, `make nlu-perf`, known
+  failures). The fifth descriptor needs the plan entry of the first, which is
+  freed only by the first one's record after its last write response, and
+  its table fill starts only then. The idle time is therefore the drain of
+  the first descriptor's writes after its last read, its last write-response
+  latency, and then the longer of the table fill and the fifth descriptor's
+  first read latency, so it grows with both latencies. Four plan entries bound
   this case for any number of table sets. Two short descriptors between long
   ones pass.
 - Review finding N13: at 16-bit output a softmax group is sized by its input

@@ -172,11 +172,11 @@ AXI handshake stalled with probability 0.1):
 |---|---|---|---|
 | Cycles per beat of the busier channel, 56×56×64, SIGMOID and TANH at 8-bit and 16-bit output, both layouts | ≤ 1.25 | 1.129 to 1.173 | `make nlu-perf` (`nlu_perf_sigmoid*`, `nlu_perf_tanh*`) |
 | The same, every other softmax case (SOFTMAX_C at both widths and SOFTMAX_S at 8-bit output in both layouts, SOFTMAX_S at 16-bit output planar) | ≤ 1.25 | 1.129 to 1.186 | `make nlu-perf` (`nlu_perf_softmax_*`) |
-| The same, SOFTMAX_S at 16-bit output, row-interleaved | ≤ 1.25 | 1.250, 47,894 cycles for 38,304 read beats, 14 cycles over (missed, see the known issues) | `make nlu-perf` (`nlu_perf_softmax_s16_rows`) |
+| The same, SOFTMAX_S at 16-bit output, row-interleaved | ≤ 1.25 | 1.240 to 1.252 with the input base at a byte offset (47,506 to 47,946 cycles for 38,304 read beats), 1.257 to 1.264 with a 16-byte-aligned input base (47,306 to 47,556 cycles for 37,632 read beats) (missed, see the known issues) | `make nlu-perf` (`nlu_perf_softmax_s16_rows`) |
 | Idle cycles of the busier channel between back-to-back independent descriptors, beyond the first table fill | ≤ 64 | 0 to 3 | `make nlu-perf` (`nlu_perf_back_to_back_*`) |
 | The same, a 1×1×1 descriptor between two 56×56×64 ones | ≤ 64 | 0 in both layouts | `make nlu-perf` (`nlu_perf_short_between_*`) |
 | The same, two 1×1×1 descriptors between two 56×56×64 ones | ≤ 64 | 0 in both layouts | `make nlu-perf` (`nlu_perf_two_short_between_*`) |
-| The same, three 1×1×1 descriptors between two 56×56×64 ones | ≤ 64 | 0 to 1 up to the fifth descriptor, then 518 planar and 725 row-interleaved before it (missed, see the known issues) | `make nlu-perf` (`nlu_perf_three_short_between_*`) |
+| The same, three 1×1×1 descriptors between two 56×56×64 ones | ≤ 64 | 0 to 1 up to the fifth descriptor, then 518 to 792 before it, and up to 1,230 with every read and write-response latency at 300 cycles (missed, see the known issues) | `make nlu-perf` (`nlu_perf_three_short_between_*`) |
 | Gap of a descriptor that reads the previous one's output | reported | 645 cycles | `make nlu-perf` (`nlu_perf_dependent`) |
 | Cycles per read beat, softmax at 16-bit output, 1,025 input bytes a plane (41×25×64) or a row-interleaved row (41×64×25) against exactly 1 KiB (32×32×64, 32×64×32) | reported | SOFTMAX_S planar 1.299 against 1.211, row-interleaved 1.557 against 1.338, SOFTMAX_C planar 1.440 against 1.370, row-interleaved 1.403 against 1.229 | `make nlu-test` (`softmax16_plane_1025`) |
 | Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
@@ -191,6 +191,16 @@ AXI handshake stalled with probability 0.1):
 | Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB and served over AXI from a memory image, every flop starting at zero, records and all 174 output bytes compared with the model | pass | passed (1,407 cycles) | `make nlu-gate-test` |
 | The netlist from X with the platform's cell models, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | pass | passed | `make nlu-gate-reset` |
 | The four descriptors started from X | pass | passed (1,407 cycles, all 174 bytes) | `make nlu-gate-test-x` |
+
+The row-interleaved SOFTMAX_S row counts cycles from the first AR to the
+last B, over the case's own seed and seeds 301 to 411, of which 11 drew a
+16-byte-aligned input base. The row of three short descriptors is over the
+own seed and seeds 301 to 311 of each of its two cases, whose layouts move
+the same bursts on equal seeds. Its figure at latency 300 is over seeds 301
+to 306 of the planar case with
+`+rd_min=300 +rd_max=300 +wr_min=300 +wr_max=300`. Seeds other than the
+case's own were run on the testbench that `make nlu-perf` builds, with the
+case's plusargs and `+seed=N`.
 
 The `make synth-nlu` rows are from commit a67881d, the current RTL of the
 block, and the gate-level rows from its netlist with the current testbenches.
@@ -215,8 +225,9 @@ the last `bash .ci/run`.
 The change to four table sets was checked with `make lint`, `make elab`,
 every `unit-nlu-*` target, `make nlu-test` (113 cases passed) and
 `make nlu-perf` (27 passed, 3 known failures), whose rate and gap rows above
-are from that run. Of the block's mutant table, the rows of the sequencer,
-evaluator and reduce units (N06 to N15, N21 to N25) were run again with
+other than the two missed ones are from that run. Of the block's mutant
+table, the rows of the sequencer, evaluator and reduce units (N06 to N15,
+N21 to N25) were run again with
 `dv/mutants/mutants.py --block nlu run --units seq,eval,reduce`, which
 gave 13 killed, 1 proved equivalent and 1 waived. The coverage, formal and
 mutant rows are from the last `bash .ci/run`, on commit dd53c07, which has
@@ -234,9 +245,10 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Measure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Array utilization, 3×3 stride 1, 56×56, 64 → 64 | ≥ 90% | 96.3% | `make perf` (`perf_conv3x3_56x56`) |
-| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 76.4% | `make perf` (`perf_dw_56x56`) |
-| Array utilization, the same layer into a row-interleaved output | ≥ 80% | 78.9% | `make perf` (`perf_dw_56x56_interleaved`) |
-| Array utilization, the depthwise layer with every read latency at 300 cycles | ≥ 80%, applied at the top of the latency range | 74.6% | `make perf` (`perf_dw_56x56_rd300`) |
+| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 75.1% to 76.4% | `make perf` (`perf_dw_56x56`) |
+| Array utilization, the same layer with input and output bases at byte offsets | ≥ 80% | 73.3% to 74.1% | `dv/run_tests.py --perf` (`perf_dw_56x56` with `"offset": "random"` on input and output) |
+| Array utilization, the same layer into a row-interleaved output | ≥ 80% | 78.8% to 80.5% | `make perf` (`perf_dw_56x56_interleaved`) |
+| Array utilization, the depthwise layer with every read latency at 300 cycles | ≥ 80%, applied at the top of the latency range | 74.0% to 75.3% | `make perf` (`perf_dw_56x56_rd300`) |
 | Gap, two independent 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_back_to_back`) |
 | Gap, chained 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_chain_56x56`) |
 | Gap, two depthwise 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_dw_back_to_back`) |
@@ -250,9 +262,15 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 498.0 ps on commit f77660a (see `doc/implementation.rst`) | `make synth` |
 | Full-size netlist: cells, area, RAM macros | none | 1,585,037 cells, 296,137 µm², 44 macros on commit f77660a | `make synth` |
 | Reduced netlist: cells, area, RAM macros, worst setup slack before placement | none | 864,742 cells, 141,607 µm², 15 macros, 504.1 ps on commit fd62bf5 (see `doc/implementation.rst`) | `make synth-reduced` |
-| Layout units of the reduced configuration that pass | all 26 | 11 laid out, all passing, the rest not laid out or stopped (see `doc/implementation.rst`) | `make pnr-unit` |
+| Layout units of the reduced configuration that pass | all 26 | 12 laid out, all passing, the rest not laid out or stopped (see `doc/implementation.rst`) | `make pnr-unit` |
 | Constrained-random runs, seeds 1 to 64 of 24 layers, every `randomize()` call solved | all pass | 64 passed, 1,668 layers drawn with 73 malformed pushes, no draw left unsolved (segment and layer mix in `doc/testbench.rst`, section "Random layers") | `dv/run_tests.py "rand_s*"` |
 | One four-lane layer on the reduced netlist of fd62bf5, started from X and with every flop at zero, and reset from X | pass | passed, the layer in 535 cycles (see `doc/implementation.rst`) | `make gate-test-x`, `make gate-test`, `make gate-reset` |
+
+The depthwise rows are for dense tensors with 16-byte-aligned bases, except
+where a row names byte offsets. Each range is over the case's own seed and
+seeds 301 to 311, run as copies of the case that differ only in `seed`
+through `dv/run_tests.py --perf --cases`, the command of `make perf`. The
+byte-offset row is over seeds 81 and 301 to 305.
 
 The RTL output of every accuracy layer is compared byte for byte with the
 reference model by the testbench, and the model's output is compared with
@@ -298,21 +316,28 @@ yet built, or a weakness found by review. Failing cases are also listed in
   slack is measured before placement, with no wires and an estimate for the
   buffering of high-fanout nets, so it is not a sign-off figure
   (`doc/implementation.rst`, section "Synthesis").
-- Depthwise 3×3 56×56 with 64 channels keeps the array 76.4% busy in planar
-  output (`perf_dw_56x56`) and 78.9% into a row-interleaved output
-  (`perf_dw_56x56_interleaved`), against the 80% target, and 74.6% with every
-  read latency at 300 cycles (`perf_dw_56x56_rd300`, a measurement listed with
-  them), all from `make perf`. The read channel runs close to the rate that
-  the handshake stalls allow, and most idle cycles fall at the start of the
-  layer, in waits for output buffer space and after the last read. The target
-  has been attempted seven times, so these are the best figures that keep
-  every other target (`doc/architecture.rst`, section "Depthwise throughput").
-- The nonlinear unit's SOFTMAX_S at 16-bit output on a 56×56×64
-  row-interleaved tensor takes 1.250 cycles per read beat, 47,894 cycles for
-  38,304 read beats where 1.25 allows 47,880 (`nlu_perf_softmax_s16_rows`,
-  `make nlu-perf`). The last group's OUT pass has no SUM pass beside it and
-  runs at the write channel's rate. The target has been attempted twice, so
-  this is the best figure that keeps every other target
+- Depthwise 3×3 56×56 with 64 channels on dense tensors with 16-byte-aligned
+  bases keeps the array 75.1% to 76.4% busy in planar output
+  (`perf_dw_56x56`) and 78.8% to 80.5% into a row-interleaved output
+  (`perf_dw_56x56_interleaved`, 3 of 12 latency draws at 80% or more),
+  against the 80% target, and 74.0% to 75.3% with every read latency at 300
+  cycles (`perf_dw_56x56_rd300`, a measurement listed with them), over 12
+  latency draws each from `make perf`. With the input and output bases at
+  byte offsets the planar figure is 73.3% to 74.1%. The read channel runs
+  close to the rate that the handshake stalls allow, and most idle cycles
+  fall at the start of the layer, in waits for output buffer space and after
+  the last read. The target has been attempted seven times, so these are the
+  best figures that keep every other target (`doc/architecture.rst`,
+  section "Depthwise throughput").
+- The nonlinear unit's SOFTMAX_S at 16-bit output on a dense 56×56×64
+  row-interleaved tensor takes 1.240 to 1.252 cycles per read beat from the
+  first AR to the last B with the input base at a byte offset (47,506 to
+  47,946 cycles for 38,304 read beats), and 1.257 to 1.264 with a
+  16-byte-aligned input base (47,306 to 47,556 cycles for 37,632 read beats),
+  against 1.25 (`nlu_perf_softmax_s16_rows`, `make nlu-perf`, 112 latency
+  draws). The last group's OUT pass has no SUM pass beside it and runs at the
+  write channel's rate. The target has been attempted twice, so these are
+  the best figures that keep every other target
   (`doc/nlu/architecture.rst`, section "Sequencer").
 - The nonlinear unit's layout is incomplete. Twelve of its 15 layout units
   are laid out and pass (`make pnr-unit`), one of them (gw_nlu_seq_progress)
@@ -352,12 +377,16 @@ yet built, or a weakness found by review. Failing cases are also listed in
   induction of the equivalence scripts does not reach, and no PDR proof was
   tried.
 - Review finding N21: three 1×1×1 SIGMOID descriptors between two 56×56×64
-  SIGMOID ones leave the read channel idle for 518 cycles before the fifth
-  descriptor (725 in the row-interleaved layout) against the specification's
-  64 (`nlu_perf_three_short_between_planar` and `_rows`, `make nlu-perf`,
-  known failures). The fifth descriptor needs the plan entry of the first,
-  which is freed only by the first one's record after its last write
-  response, and its table fill starts only then. Four plan entries bound
+  SIGMOID ones leave the read channel idle for 518 to 792 cycles before the
+  fifth descriptor in either layout, and up to 1,230 with every read and
+  write-response latency at 300 cycles, against the specification's 64
+  (`nlu_perf_three_short_between_planar` and `_rows`, `make nlu-perf`, known
+  failures). The fifth descriptor needs the plan entry of the first, which is
+  freed only by the first one's record after its last write response, and
+  its table fill starts only then. The idle time is therefore the drain of
+  the first descriptor's writes after its last read, its last write-response
+  latency, and then the longer of the table fill and the fifth descriptor's
+  first read latency, so it grows with both latencies. Four plan entries bound
   this case for any number of table sets. Two short descriptors between long
   ones pass.
 - Review finding N13: at 16-bit output a softmax group is sized by its input

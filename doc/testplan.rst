@@ -299,6 +299,80 @@ the sampling hooks receive only the descriptor words, so cancelling and
 maximum-magnitude codes are named by the cases' weight patterns (``cancel``,
 ``max``, ``max_positive``) and not counted.
 
+Row-interleaved inputs
+~~~~~~~~~~~~~~~~~~~~~~
+
+In an input whose channel pitch equals its width, one input row of
+consecutive channels is a single contiguous range of bytes, which a fetch can
+read as one request. The cases below aim at such inputs. Each is checked byte
+for byte against the model at read and write latency of 30 to 150 cycles
+(50 to 300 in ``interleaved_in_abort`` and ``interleaved_in_reset``) and a
+stall probability of 10%.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Layers and placement
+   * - ``interleaved_in_dw_c24``
+     - depthwise, 24 channels, so the second group's row is 8 channels long
+   * - ``interleaved_in_dw_stride2_odd``
+     - depthwise at stride 2 on widths 23 and 9 with right padding, the first
+       without left padding, the second at a base 5 bytes past a 16-byte
+       boundary
+   * - ``interleaved_in_dw_w37_offset``
+     - depthwise, width 37, 32 channels, base 3 bytes past a 16-byte boundary
+   * - ``interleaved_in_not_dense``
+     - depthwise and 3×3 with the channel pitch equal to the width and a row
+       pitch 40 and 7 bytes above the channels' span
+   * - ``interleaved_in_overlapped``
+     - depthwise with the channel pitch equal to the width and row pitches
+       of three widths and of zero, so that rows of different channels share
+       bytes
+   * - ``interleaved_in_conv3x3_c20``
+     - 3×3, 20 input channels in five chunks, 32 output channels
+   * - ``interleaved_in_conv1x1_stride2``
+     - 1×1 at stride 2 on odd and even maps, the second at an unaligned base
+   * - ``interleaved_in_width1_c400``
+     - width 1 with a channel pitch of 1, a 1×1 layer of 400 channels and a
+       depthwise layer of 300
+   * - ``interleaved_in_dw_wide``
+     - depthwise, width 301, 40 channels, unaligned base, input lines of
+       4,800 store words, so the activation ring wraps
+   * - ``interleaved_in_pool``
+     - pooling after depthwise at stride 1 and after 3×3 at stride 2
+   * - ``interleaved_in_chain_3x3_dw``
+     - a 3×3 layer writes three groups of a row-interleaved output that a
+       depthwise layer reads while the 3×3 layer still writes it
+   * - ``interleaved_in_chain_1x1_dw``
+     - the same with a 1×1 producer, an output base 5 bytes past a 16-byte
+       boundary and a depthwise consumer at stride 2
+   * - ``interleaved_in_concat_dw``
+     - a 3×3 and a 1×1 layer write channels 0 to 15 and 16 to 31 of one
+       tensor, which a depthwise layer reads whole
+   * - ``interleaved_in_concat_partial``
+     - a depthwise reader of 40 channels, of which a 3×3 layer writes 0 to 15,
+       a depthwise layer 16 to 23 and memory holds the rest
+   * - ``interleaved_in_concat_overwrite``
+     - a depthwise layer writes channels 0 to 7 over a 3×3 layer's output, so
+       the reader's first group takes its channels from two producers
+   * - ``interleaved_in_abort``
+     - abort 3,000 cycles after the last push, while the first of two
+       depthwise layers reads its input
+   * - ``interleaved_in_reset``
+     - reset 2,500 cycles after the push of a depthwise layer, then a second
+       depthwise layer that must complete
+   * - ``interleaved_in_read_slverr``
+     - SLVERR on one input byte in the middle of a channel's row, away from
+       the words that the row shares with the neighbouring channels, so that
+       exactly one burst fails
+   * - ``reduced/reduced_interleaved_in_dw_c22``
+     - four lanes, depthwise, 22 channels
+   * - ``reduced/reduced_interleaved_in_chain``
+     - four lanes, a 3×3 layer writes three groups of a row-interleaved output
+       that a depthwise layer reads while it is written
+
 Failed and cancelled layers
 ---------------------------
 
@@ -384,6 +458,10 @@ runs only these cases.
    * - ``perf_dw_56x56_interleaved``
      - depthwise 3×3, 56×56, 64 channels, output row-interleaved (channel
        pitch 56, row pitch 3,584)
+     - utilization at least 0.80
+   * - ``perf_dw_56x56_interleaved_input``
+     - depthwise 3×3, 56×56, 64 channels, input row-interleaved (channel
+       pitch 56, row pitch 3,584), output planar
      - utilization at least 0.80
    * - ``perf_dw_56x56_rd300``
      - depthwise 3×3, 56×56, 64 channels, every read latency 300 cycles

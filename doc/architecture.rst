@@ -140,6 +140,29 @@ lines placed channel-major, so line (c, r) of a tile with base T and R rows per
 channel is at word ``T + (c * R + r) * LW`` modulo the store size. A tile
 never exceeds half of the store.
 
+The fetch walker (gw_seq_act) reads a tile in runs of rows. By default it
+issues one request per channel of a run, whose rows are the run's lines at the
+line pitch with a store step of ``LW``. When the input's channel pitch equals
+its width, one input row of consecutive channels is a single byte range, and
+the walker issues one request per input row of the run instead. Such a
+row-wise request starts at the tile's first channel in that row and has one row
+per channel at the channel pitch, with a store step of ``chan_stride = R * LW``,
+so every line lands where a request per channel would put it. A request holds at
+most 1,023 rows, so a row of a tile with more channels, which only a narrow 1×1
+layer reaches, is read in requests of 512 channels. A tile of one channel is
+read by channel. A run's readiness milestone is pushed with its last request,
+or with the last request of each row in a row-wise tile whose rows are at least
+497 bytes long, so a tile row is ready once every line of the tile up to that
+row has arrived.
+
+A row-wise fill writes the words of one line and then moves ``chan_stride``
+words on to the next channel, so it visits the banks less evenly than the fill
+of a channel's run. Over every ``chan_stride`` that fits a tile, at most 12 of
+the 32 words of a 16-channel row with ``LW = 2`` fall in one bank, and at most
+14 of 16 with ``LW = 1``. The fill is never held, because a fill write takes its
+bank outright, and a line reader held out of its bank for those cycles falls
+back on its margin of several words.
+
 Weight blocks
 ~~~~~~~~~~~~~
 
@@ -247,12 +270,15 @@ Read requests (``gw_rd_req_if``)
 
 A read request moves ``rows`` rows of ``row_bytes`` bytes, row i starting at
 ``base + i * pitch``, into the client's store. Row i lands at word
-``dest + i * ceil(row_bytes / 32)``, byte 0 of the row at byte 0 of that word,
-and addresses wrap at the store size. When ``pitch`` equals ``row_bytes`` the
-rows are one linear range, so bursts run across row ends and a beat shared by
-two rows is read once. gw_seq issues a
-request only for store space that is free. Weight requests are one block each
-and parameter requests one group (256 bytes) each.
+``dest + i * store_step``, byte 0 of the row at byte 0 of that word, and
+addresses wrap at the store size. Weight, parameter and the nonlinear unit's
+requests and activation requests by channel set ``store_step`` to
+``ceil(row_bytes / 32)``, so their rows follow one another, and row-wise
+activation requests set it to the tile's ``chan_stride``. When ``pitch``
+equals ``row_bytes`` the rows are one linear range, so bursts run across row
+ends and a beat shared by two rows is read once. gw_seq issues a request only
+for store space that is free. Weight requests are one block each and parameter
+requests one group (256 bytes) each.
 
 Fill (``gw_fill_if``)
 ~~~~~~~~~~~~~~~~~~~~~
@@ -533,6 +559,14 @@ read and one compare. A request waits while the producer is still in flight
 and either is not the layer retiring or has a watermark for the group below
 the run's last input row. Channels with no entry are not gated.
 
+A row-wise request covers every channel of its tile, so the walker looks the
+tile up once, while it allocates the tile's store space. The tile is read by
+rows only when at most one older layer's slice entry meets its channels and
+those channels lie in one output group of it, and that producer and group then
+gate every request of the tile. Channels of the tile with no entry wait with the
+others, as they would behind a gated channel in channel order. A tile whose
+channels meet two producers or two groups is read by channel.
+
 The registered lookup can outlive its producer, for example while the request
 before it waits for the read port, and the slot can by then hold a younger
 layer. The lookup therefore gates only while its slot is allocated, holds the
@@ -675,6 +709,23 @@ array's rate and a bank holds only two slots of 14 rows. After the last read
 it computes the last run set (about 560 cycles) and then, in planar output,
 waits 1,160 cycles for the last slot to drain (511 in row-interleaved output).
 Up to the last beat the array is 82.2% busy.
+
+A dense row-interleaved input (channel pitch 56, row pitch 3,584) holds the 16
+channels of a group side by side in every input row, so the fetch walker reads
+a group row by row, 896 bytes (56 beats) per request. Read by channel, each
+request would be separate 56-byte rows of 4 or 5 beats, and the 16 reads in
+flight would carry about 70 beats against the 270 that a 300-cycle latency
+needs, which holds the array at about 21%. A row-wise tile whose rows are at least
+497 bytes long (the run limit above) marks each row ready as its request
+arrives rather than each run, so compute follows the reads row by row. Sixteen
+such rows in flight still carry more than 270 beats, so the sixteen-entry
+milestone queue never holds the reads back.
+
+``make perf`` (``perf_dw_56x56_interleaved_input``) gives 76.5%, 76.8% and
+77.2% on seeds 85, 86 and 87, with ``REC_BUSY`` 12,544 and ``REC_ACTIVE``
+16,403, 16,339 and 16,245. The layer then ends up where it does with a planar
+input, bound by output buffer space and the drain of the last slot rather than
+by its reads.
 
 Narrow 1×1 layers
 ~~~~~~~~~~~~~~~~~

@@ -606,7 +606,8 @@ AXI behaviour
 * A tensor is read and written in runs of rows, and a run whose rows are
   contiguous (each starting at the byte after the end of the one before) is
   moved as one byte range, with bursts that run across row ends and a 16-byte
-  word shared by two rows transferred in one beat. Beyond these rules, where
+  word shared by two rows transferred in one beat. When the input's channel
+  pitch equals its width, a run can be one input row of several channels. Beyond these rules, where
   bursts start and end is left to the block, and software must not depend on
   it.
 * A read may cover bytes outside a tensor within the 16-byte words that hold

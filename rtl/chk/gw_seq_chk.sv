@@ -90,6 +90,10 @@ module gw_seq_chk
   assert property (wr_valid && !wr_ready |=> wr_valid && $stable(wr_req) && $stable(wr_across));
   assert property (seg_valid && !seg_ready |=> seg_valid && $stable(seg));
 
+  // rows of a read request land on distinct store words
+  assert property (rd_valid |-> rd_req.rows != '0
+                   && (rd_req.rows == ROWS_W'(1) || rd_req.store_step != '0));
+
   // descriptors arrive with consecutive layer numbers
   assert property (desc_valid && desc_ready |-> desc_layer == next_layer);
 

@@ -48,6 +48,7 @@ package gw_dma_pkg;
     logic [ROWS_W-1:0] rows;
     logic [OFFSET_W-1:0] pitch;
     logic [STORE_AW-1:0] dest;
+    logic [STORE_AW-1:0] store_step;
   } rd_geom_t;
 
   // one store word, or a drain to the end of a request

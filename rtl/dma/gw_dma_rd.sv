@@ -61,6 +61,7 @@ module gw_dma_rd
     geom_in.rows = rd_req.req.rows;
     geom_in.pitch = rd_req.req.pitch[OFFSET_W-1:0];
     geom_in.dest = rd_req.req.dest;
+    geom_in.store_step = rd_req.req.store_step;
   end
 
   gw_fifo #(

@@ -32,6 +32,9 @@ module gw_dma_rd_words
   logic [BEAT_IDX_W-1:0] prev_beat;
   logic new_range;
   logic [STORE_AW-1:0] addr;
+  logic [STORE_AW-1:0] row_addr;
+  logic [STORE_AW-1:0] store_step;
+  logic [STORE_AW-1:0] next_row_addr;
 
   logic [COUNT_W-1:0] count;
   logic [OFFSET_W-1:0] last;
@@ -52,6 +55,7 @@ module gw_dma_rd_words
   assign line_end = (row_left <= ROW_BYTES_W'(WORD_BYTES));
   assign req_end = line_end && (rows_left == '0);
   assign drain = squash[layer];
+  assign next_row_addr = row_addr + store_step;
 
   always_comb begin
     word = '0;
@@ -85,6 +89,8 @@ module gw_dma_rd_words
       prev_beat <= '0;
       new_range <= 1'b0;
       addr <= '0;
+      row_addr <= '0;
+      store_step <= '0;
     end else if (!active) begin
       if (geom_valid) begin
         active <= 1'b1;
@@ -99,16 +105,19 @@ module gw_dma_rd_words
         rows_left <= geom.rows - 1'b1;
         new_range <= 1'b1;
         addr <= geom.dest;
+        row_addr <= geom.dest;
+        store_step <= geom.store_step;
       end
     end else if (step) begin
       if (drain || req_end) begin
         active <= 1'b0;
       end
       prev_beat <= last_beat;
-      addr <= addr + 1'b1;
       if (line_end) begin
+        addr <= next_row_addr;
+        row_addr <= next_row_addr;
         rows_left <= rows_left - 1'b1;
-        row_left  <= row_bytes;
+        row_left <= row_bytes;
         if (merged) begin
           pos <= last + 1'b1;
           new_range <= 1'b0;
@@ -118,6 +127,7 @@ module gw_dma_rd_words
           new_range <= 1'b1;
         end
       end else begin
+        addr <= addr + 1'b1;
         pos <= last + 1'b1;
         row_left <= row_left - ROW_BYTES_W'(WORD_BYTES);
         new_range <= 1'b0;

@@ -191,6 +191,7 @@ package gw_pkg;
     logic [ROWS_W-1:0] rows;
     logic [ADDR_W-1:0] pitch;
     logic [STORE_AW-1:0] dest;
+    logic [STORE_AW-1:0] store_step;
   } rd_req_t;
 
   // 2D write request, sourced from the output buffer

@@ -62,6 +62,11 @@ module gw_seq_act
 
   localparam int MS_W = $bits(milestone_t);
 
+  // channels of one row-wise request, and the piece a longer row is cut into
+  localparam int ROWS_MAX = 2 ** ROWS_W - 1;
+  localparam int PIECE_SHIFT = ROWS_W - 1;
+  localparam int PIECE_CHANS = 2 ** PIECE_SHIFT;
+
   state_e state;
   logic [LAYER_W-1:0] cur;
   // each walker reads its own fields of the plan
@@ -86,6 +91,18 @@ module gw_seq_act
   logic [ACT_AW-1:0] ramp_words;
   logic [MAP_W:0] run_need;
   logic tile_later;
+  logic [CH_W-1:0] tile_last;
+
+  // row-wise fetch of a tile, one request per input row of a run
+  logic chan_rows;
+  logic row_wise;
+  logic row_marks;
+  logic [RUN_W-1:0] run_row;
+  logic [CH_W-1:0] row_chans;
+  logic row_split;
+  logic [ROWS_W-1:0] req_lines;
+  logic [ADDR_W-1:0] row_addr;
+  logic [ACT_AW-1:0] row_dest;
 
   // addresses
   logic [ADDR_W-1:0] band_addr;
@@ -136,16 +153,28 @@ module gw_seq_act
   logic [PLAN_W-1:0] gate_plan;
   logic [LAYER_W-1:0] gate_layer;
   logic gate_live;
+  logic tile_shared;
+  logic tile_found;
+  logic [PLAN_W-1:0] tile_plan;
+  logic [WM_GROUP_W-1:0] tile_group;
+  logic tile_gate_on;
+  logic [PLAN_W-1:0] tile_gate_plan;
+  logic [WM_GROUP_W-1:0] tile_gate_group;
 
   logic chain_ok;
   logic halt;
   logic load;
   logic run_last_chan;
+  logic run_last_row;
+  logic run_last;
+  logic ms_due;
+  logic [MAP_W-1:0] ms_rows;
 
   assign p = plans[cur[PLAN_W-1:0]];
   assign is_1x1 = (p.kernel == KERNEL_1X1);
   assign is_dw = (p.kernel == KERNEL_DW3X3);
   assign block_mode = is_dw || (p.block_chans != p.in_channels);
+  assign chan_rows = (p.in_ch_pitch == ADDR_W'(p.in_width));
   assign halt = squash[cur];
   assign used = wr_ptr - free_ptr;
 
@@ -190,9 +219,45 @@ module gw_seq_act
     end
   endfunction
 
+  // the one producer and group of every gated channel of a tile, if there is one
+  // verilog_format: off
+  function automatic void find_tile_producer(
+      input slice_t [PLANS-1:0] row,
+      input logic [PLAN_W-1:0] self,
+      input logic [CH_W-1:0] first,
+      input logic [CH_W-1:0] last,
+      output logic shared,
+      output logic found,
+      output logic [PLAN_W-1:0] producer,
+      output logic [WM_GROUP_W-1:0] group
+  );
+  // verilog_format: on
+    shared = 1'b1;
+    found = 1'b0;
+    producer = '0;
+    group = '0;
+    for (int age = PLANS - 1; age >= 1; age--) begin
+      logic [PLAN_W-1:0] index;
+      index = self - PLAN_W'(age);
+      if (row[index].on && last >= row[index].lo && first < row[index].hi) begin
+        if (found) begin
+          shared = 1'b0;
+        end
+        found = 1'b1;
+        producer = index;
+        group = WM_GROUP_W'(OFFSET_W'(first >> GROUP_SHIFT) + row[index].offset);
+      end
+    end
+    if (found && (first >> GROUP_SHIFT) != (last >> GROUP_SHIFT)) begin
+      shared = 1'b0;
+    end
+  endfunction
+
   always_comb begin
     find_producer(slices[cur[PLAN_W-1:0]], cur[PLAN_W-1:0], block_first, first_found, first_plan,
                   first_group);
+    find_tile_producer(slices[cur[PLAN_W-1:0]], cur[PLAN_W-1:0], block_first, tile_last,
+                       tile_shared, tile_found, tile_plan, tile_group);
     find_producer(slices[cur[PLAN_W-1:0]], cur[PLAN_W-1:0], chan_index + 1'b1, next_found,
                   next_plan, next_group);
   end
@@ -205,13 +270,19 @@ module gw_seq_act
       gate_layer <= '0;
       chain_group <= '0;
       chan_index <= '0;
+    end else if (state == A_RUN && row_wise) begin
+      gate_on <= tile_gate_on;
+      gate_plan <= tile_gate_plan;
+      gate_layer <= plans[tile_gate_plan].layer;
+      chain_group <= tile_gate_group;
+      chan_index <= block_first;
     end else if (state == A_RUN) begin
       gate_on <= first_found;
       gate_plan <= first_plan;
       gate_layer <= plans[first_plan].layer;
       chain_group <= first_group;
       chan_index <= block_first;
-    end else if (load) begin
+    end else if (load && !row_wise) begin
       gate_on <= next_found;
       gate_plan <= next_plan;
       gate_layer <= plans[next_plan].layer;
@@ -227,7 +298,17 @@ module gw_seq_act
       || (wm_valid && wm_layer == gate_layer && (MAP_W + 1)'(wm_rows) >= run_need);
 
   assign run_last_chan = (chan == block_count - 1'b1);
-  assign load = (state == A_REQ) && (!req_valid || req_ack) && chain_ok && !halt;
+  assign row_split = (row_chans > CH_W'(ROWS_MAX));
+  assign run_last_row = (run_row == run_len - 1'b1) && !row_split;
+  assign run_last = row_wise ? run_last_row : run_last_chan;
+  assign req_lines = !row_wise ? ROWS_W'(run_len) : row_split ? ROWS_W'(PIECE_CHANS) :
+      ROWS_W'(row_chans);
+
+  // a row-wise tile of long rows marks every row ready as it arrives
+  assign ms_due = row_marks ? !row_split : run_last;
+  assign ms_rows = row_marks ? run_first + MAP_W'(run_row) + 1'b1 : run_first + MAP_W'(run_len);
+  assign load = (state == A_REQ) && (!req_valid || req_ack) && chain_ok && !halt
+      && (ms_ready || !ms_due);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -254,6 +335,14 @@ module gw_seq_act
         ramp_pitch <= '0;
         ramp_words <= '0;
         chan <= '0;
+        tile_last <= '0;
+        row_wise <= 1'b0;
+        row_marks <= 1'b0;
+        tile_gate_on <= 1'b0;
+        tile_gate_plan <= '0;
+        tile_gate_group <= '0;
+        run_row <= '0;
+        row_chans <= '0;
       end
     end else begin
       layer_end <= 1'b0;
@@ -286,12 +375,24 @@ module gw_seq_act
         end
 
         A_TILE: begin
-          block_count <= (p.in_channels - block_first < p.block_chans) ?
-              p.in_channels - block_first : p.block_chans;
+          if (p.in_channels - block_first < p.block_chans) begin
+            block_count <= p.in_channels - block_first;
+            tile_last   <= p.in_channels - 1'b1;
+          end else begin
+            block_count <= p.block_chans;
+            tile_last   <= block_first + p.block_chans - 1'b1;
+          end
           state <= A_ALLOC;
         end
 
         A_ALLOC: begin
+          // a tile of one channel, or of channels from several producers or groups, goes by channel
+          row_wise <= chan_rows && (block_count != CH_W'(1)) && tile_shared;
+          row_marks <= chan_rows && (block_count != CH_W'(1)) && tile_shared
+              && p.block_pitch >= ADDR_W'(RUN_BYTES_MAX);
+          tile_gate_on <= tile_found;
+          tile_gate_plan <= tile_plan;
+          tile_gate_group <= tile_group;
           if (used + p.tile_words <= (ACT_AW + 1)'(ACT_WORDS)) begin
             run_dest <= wr_ptr[ACT_AW-1:0];
             wr_ptr <= wr_ptr + p.tile_words;
@@ -327,6 +428,10 @@ module gw_seq_act
           chan <= '0;
           chan_addr <= run_addr;
           chan_dest <= run_dest;
+          run_row <= '0;
+          row_chans <= block_count;
+          row_addr <= run_addr;
+          row_dest <= run_dest;
           if (ms_ready) begin
             state <= A_REQ;
           end
@@ -339,15 +444,36 @@ module gw_seq_act
             req.layer <= p.layer;
             req.base <= chan_addr;
             req.row_bytes <= ROW_BYTES_W'(p.in_width);
-            req.rows <= ROWS_W'(run_len);
-            req.pitch <= p.line_pitch;
+            req.rows <= req_lines;
             req.dest <= STORE_AW'(chan_dest);
-            lines_issued <= lines_issued + COUNT_W'(run_len);
+            lines_issued <= lines_issued + COUNT_W'(req_lines);
             issued <= issued + 1'b1;
-            chan <= chan + 1'b1;
-            chan_addr <= chan_addr + p.in_ch_pitch;
-            chan_dest <= chan_dest + p.chan_stride;
-            if (run_last_chan) begin
+            if (row_wise) begin
+              req.pitch <= p.in_ch_pitch;
+              req.store_step <= STORE_AW'(p.chan_stride);
+            end else begin
+              req.pitch <= p.line_pitch;
+              req.store_step <= STORE_AW'(p.line_words);
+            end
+
+            // next channel, next piece of the row, or first channel of the next row
+            if (!row_wise) begin
+              chan <= chan + 1'b1;
+              chan_addr <= chan_addr + p.in_ch_pitch;
+              chan_dest <= chan_dest + p.chan_stride;
+            end else if (row_split) begin
+              row_chans <= row_chans - CH_W'(PIECE_CHANS);
+              chan_addr <= chan_addr + (ADDR_W'(p.in_width) << PIECE_SHIFT);
+              chan_dest <= chan_dest + (p.chan_stride << PIECE_SHIFT);
+            end else begin
+              run_row   <= run_row + 1'b1;
+              row_chans <= block_count;
+              row_addr  <= row_addr + p.line_pitch;
+              row_dest  <= row_dest + ACT_AW'(p.line_words);
+              chan_addr <= row_addr + p.line_pitch;
+              chan_dest <= row_dest + ACT_AW'(p.line_words);
+            end
+            if (run_last) begin
               state <= A_NEXT_RUN;
             end
           end
@@ -420,11 +546,11 @@ module gw_seq_act
     end
   end
 
-  // milestone of a run, pushed with its last request
-  assign ms_push = load && run_last_chan;
-  assign ms_in.lines = lines_issued + COUNT_W'(run_len);
-  assign ms_in.rows = run_first + MAP_W'(run_len);
-  assign ms_in.last = (run_first + MAP_W'(run_len) >= tile_rows);
+  // milestone of a run, or of a row, pushed with its last request
+  assign ms_push = load && ms_due;
+  assign ms_in.lines = lines_issued + COUNT_W'(req_lines);
+  assign ms_in.rows = ms_rows;
+  assign ms_in.last = (ms_rows >= tile_rows);
 
   gw_fifo #(
       .WIDTH(MS_W),

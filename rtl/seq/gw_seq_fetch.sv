@@ -146,6 +146,7 @@ module gw_seq_fetch
             w_req.rows <= ROWS_W'(1);
             w_req.pitch <= ADDR_W'(w_dw ? WGT_DW_BLOCK_BYTES : WGT_BLOCK_BYTES);
             w_req.dest <= STORE_AW'(w_dest);
+            w_req.store_step <= STORE_AW'(w_dw ? WGT_DW_BLOCK_WORDS : WGT_BLOCK_WORDS);
             wgt_issued <= wgt_issued + 1'b1;
             w_addr <= w_addr + ADDR_W'(w_dw ? WGT_DW_BLOCK_BYTES : WGT_BLOCK_BYTES);
             w_dest <= w_dest + WGT_AW'(w_dw ? WGT_DW_BLOCK_WORDS : WGT_BLOCK_WORDS);
@@ -247,6 +248,7 @@ module gw_seq_fetch
             p_req.rows <= ROWS_W'(1);
             p_req.pitch <= ADDR_W'(PARAM_GROUP_BYTES);
             p_req.dest <= STORE_AW'(p_visit[PSLOT_W-1:0]) << $clog2(PARAM_GROUP_WORDS);
+            p_req.store_step <= STORE_AW'(PARAM_GROUP_WORDS);
             p_chans[p_visit[PSLOT_W-1:0]] <= (pp.kernel == KERNEL_DW3X3 &&
                 pp.in_channels - (CH_W'(p_group) << GROUP_SHIFT) < CH_W'(LANES)) ?
                 OUT_CH_W'(pp.in_channels - (CH_W'(p_group) << GROUP_SHIFT)) : OUT_CH_W'(LANES);

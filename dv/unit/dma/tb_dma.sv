@@ -199,7 +199,7 @@ module tb_dma;
         e.bytes = (r.row_bytes - w * WORD_BYTES > WORD_BYTES) ? WORD_BYTES :
             r.row_bytes - w * WORD_BYTES;
         first = row_addr + w * WORD_BYTES;
-        e.addr = STORE_AW'(r.dest + i * words_per_row + w);
+        e.addr = STORE_AW'(r.dest + i * r.store_step + w);
         e.data = '0;
         for (int b = 0; b < e.bytes; b++) begin
           e.data[8*b+:8] = mem.read_byte(first + b);
@@ -401,6 +401,7 @@ module tb_dma;
     r.rows = ROWS_W'(rows);
     r.pitch = ADDR_W'(pitch);
     r.dest = STORE_AW'(dest);
+    r.store_step = STORE_AW'((row_bytes + WORD_BYTES - 1) / WORD_BYTES);
     return r;
   endfunction
 
@@ -425,6 +426,7 @@ module tb_dma;
 
   // tests
   `include "dma_tests.svh"
+  `include "dma_test_store_step.svh"
 
   initial begin
     mem = new(axi);
@@ -454,6 +456,7 @@ module tb_dma;
     test_errors_rd_wr();
     test_reset_traffic();
     test_perf();
+    test_store_step();
 
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -68,6 +68,13 @@ module tb_seq;
   bit hold_last = 0;
   bit bad_unused = 0;
   bit expect_early = 0;
+  bit expect_row_wise[int];
+  bit expect_split = 0;
+  int row_wise_reads = 0;
+  int row_wise_early = 0;
+  int chan_reads = 0;
+  int chan_early = 0;
+  int split_reads = 0;
   int expect_early_layer = -1;
   cause_e exp_cause[$];
   int flushes = 0;
@@ -190,6 +197,13 @@ module tb_seq;
       d.out_row_pitch = 32'(d.out_width + 7);
       d.out_ch_pitch  = 32'((d.out_width + 7) * d.out_height + 1);
     end
+    return d;
+  endfunction
+
+  // the same layer with a row-interleaved input whose channel pitch is the row length
+  function automatic desc_t interleave_input(desc_t d, int row_extra);
+    d.in_ch_pitch  = 32'(d.in_width);
+    d.in_row_pitch = 32'(d.in_channels) * 32'(d.in_width) + 32'(row_extra);
     return d;
   endfunction
 
@@ -446,6 +460,7 @@ module tb_seq;
       rd_entry_t e;
       int lat;
       check_read_order(find_desc(rd_req.req.layer, 0), rd_req.req);
+      if (rd_req.req.client == CLIENT_ACT) check_act_shape(find_desc(rd_req.req.layer, 0), rd_req.req);
       lat = $urandom_range(rd_lat_max, rd_lat_min);
       e.req = rd_req.req;
       e.start = (cycle + lat > rd_last_start) ? cycle + lat : rd_last_start;
@@ -484,7 +499,7 @@ module tb_seq;
           desc_t d;
           d = descs[find_desc(q.layer, q.base)];
           off = q.base + row * q.pitch - d.in_base;
-          addr = (q.dest + rd_word) % ACT_WORDS;
+          addr = (q.dest + row * q.store_step + word) % ACT_WORDS;
           if (!element_of(off, d.in_ch_pitch, d.in_row_pitch, c, y))
             fail("act read not at a row start");
           act_store[addr].valid = 1'b1;
@@ -838,6 +853,43 @@ module tb_seq;
         || (chp >= w && rp >= longint'(high - low - 1) * chp + w);
   endfunction
 
+  // with the channel pitch equal to the row length a tile is read one input row at a time,
+  // as one request for all its channels or pieces of at most 2^ROWS_W - 1 of them
+  function automatic void check_act_shape(int index, rd_req_t q);
+    desc_t d;
+    plan_t p;
+    int c;
+    int y;
+    int block;
+    int first;
+    int count;
+    int lw;
+    d = descs[index];
+    p = u_seq.plans[q.layer[PLAN_W-1:0]];
+    lw = ceil_div(d.in_width, 32);
+    if (!element_of(longint'(q.base) - longint'(d.in_base), d.in_ch_pitch, d.in_row_pitch, c, y))
+      begin
+      fail("act read not at a row start");
+      return;
+    end
+    block = (d.kernel == KERNEL_DW3X3) ? 16 : p.block_chans;
+    first = (c / block) * block;
+    count = min2(block, d.in_channels - first);
+    if (q.rows > 1 && q.pitch == d.in_ch_pitch && d.in_ch_pitch == d.in_width) begin
+      row_wise_reads++;
+      if (q.store_step != p.chan_stride) fail("row-wise read store step");
+      if (c + q.rows > first + count) fail("row-wise read past its tile");
+      if (count < 2 ** ROWS_W && (c != first || q.rows != count))
+        fail($sformatf("row-wise read of channels %0d+%0d, tile %0d+%0d", c, q.rows, first, count));
+      if (count >= 2 ** ROWS_W) split_reads++;
+    end else begin
+      chan_reads++;
+      if (q.store_step != lw) fail("channel read store step");
+      if (expect_row_wise.exists(index) && expect_row_wise[index] && count > 1)
+        fail($sformatf("layer %0d read channel %0d row %0d alone", index, c, y));
+    end
+  endfunction
+
   // a read of an earlier layer output waits for its rows, or for its completion
   int early_reads = 0;
   int early_by[int];
@@ -855,19 +907,26 @@ module tb_seq;
       p = descs[i];
       if (overlap(lo, hi, p.out_base, out_hi(p))) begin
         if (q.client == CLIENT_ACT && slice_match(d, p, offset)) begin
-          int c;
-          int y;
-          if (!element_of(longint'(q.base) - longint'(d.in_base), d.in_ch_pitch, d.in_row_pitch,
-                          c, y)) begin
-            fail("read not at a row start");
-          end
-          if (c + offset >= 0 && c + offset < p.out_channels) begin
-            early_reads++;
-            early_by[index] = early_by.exists(index) ? early_by[index] + 1 : 1;
-            for (int r = 0; r < q.rows; r++) begin
+          bit counted;
+          counted = 0;
+          // rows of a request are lines of one channel, or one line of each channel
+          for (int r = 0; r < q.rows; r++) begin
+            int c;
+            int y;
+            if (!element_of(longint'(q.base) + longint'(r) * q.pitch - longint'(d.in_base),
+                            d.in_ch_pitch, d.in_row_pitch, c, y)) begin
+              fail("read not at a row start");
+            end
+            if (c + offset >= 0 && c + offset < p.out_channels) begin
               string key;
-              key = $sformatf("%0d/%0d/%0d", p.tag, c + offset,
-                              y + r * (q.pitch / d.in_row_pitch));
+              if (!counted) begin
+                early_reads++;
+                early_by[index] = early_by.exists(index) ? early_by[index] + 1 : 1;
+                if (q.rows > 1 && q.pitch == d.in_ch_pitch) row_wise_early++;
+                else chan_early++;
+                counted = 1;
+              end
+              key = $sformatf("%0d/%0d/%0d", p.tag, c + offset, y);
               if (!acked.exists(key))
                 fail($sformatf("layer %0d reads %s before its write", index, key));
             end
@@ -1307,7 +1366,7 @@ module tb_seq;
 
       // row-interleaved tensor: a depthwise producer of 20 channels, a gap read from
       // memory, and a second producer at channel 32
-      24: begin
+      24, 36: begin
         desc_t d;
         d = make_desc(0, KERNEL_DW3X3, 12, 10, 20, 20, 0, 0, 4'b1111, 0);
         d.out_base = 32'h0a00_0005;
@@ -1323,8 +1382,32 @@ module tb_seq;
         d.in_base = 32'h0a00_0005;
         d.in_row_pitch = 32'd772;
         d.in_ch_pitch = 32'd12;
+        if (test == 36) begin
+          d = make_desc(2, KERNEL_1X1, 12, 10, 64, 16, 0, 0, 4'b0000, 0);
+          d.in_base = 32'h0a00_0005;
+          d.in_row_pitch = 32'd772;
+          d.in_ch_pitch = 32'd12;
+        end
         descs.push_back(d);
         expect_early = 1;
+      end
+
+      // row-interleaved inputs read by rows: a partial depthwise group, 3x3 and 1x1 at
+      // stride 2, a 1x1 of width 1 whose 1,024 channels need two requests per row, and a
+      // single channel, which is read by channel
+      37: begin
+        descs.push_back(interleave_input(make_desc(0, KERNEL_DW3X3, 56, 20, 40, 40, 0, 0, 4'b1111,
+                                                   1), 0));
+        descs.push_back(interleave_input(make_desc(1, KERNEL_3X3, 20, 15, 24, 16, 1, 0, 4'b1111, 0),
+                                         3));
+        descs.push_back(interleave_input(make_desc(2, KERNEL_1X1, 30, 9, 50, 16, 1, 0, 4'b0000, 1),
+                                         0));
+        descs.push_back(interleave_input(make_desc(3, KERNEL_1X1, 1, 2, 1024, 16, 0, 0, 4'b0000, 1),
+                                         0));
+        descs.push_back(interleave_input(make_desc(4, KERNEL_1X1, 20, 5, 1, 16, 0, 0, 4'b0000, 1),
+                                         3));
+        for (int i = 0; i < 4; i++) expect_row_wise[i] = 1;
+        expect_split = 1;
       end
 
       // a slice inside one producer starts early, a slice offset by 8 channels waits
@@ -1450,6 +1533,14 @@ module tb_seq;
     if (expect_early_layer >= 0 && !early_by.exists(expect_early_layer))
       fail($sformatf("layer %0d started no read on a row watermark", expect_early_layer));
     if (hold_reads && !reuse_seen) fail("producer slot not reused under a held lookup");
+    if (expect_split && split_reads == 0) fail("no row-wise read split");
+    if (expect_row_wise.size() != 0 && row_wise_reads == 0) fail("no row-wise read");
+
+    // tiles of one producer group go by rows, a tile over two producers by channels
+    if (test == 24 && row_wise_early == 0) fail("no row-wise read started on a row watermark");
+    if (test == 36 && chan_early == 0) fail("no channel read started on a row watermark");
+    $display("act reads: %0d row-wise (%0d split, %0d on a watermark), %0d by channel (%0d on a watermark)",
+             row_wise_reads, split_reads, row_wise_early, chan_reads, chan_early);
     if (bad_unused && unused_marked == 0) fail("no partial depthwise group loaded");
     if (inject == INJECT_ABORT_MEET && !meet_seen) fail("abort never met a record");
     if (inject == INJECT_ABORT_MEET && (u_seq.desc.draining || !u_seq.desc.idle))

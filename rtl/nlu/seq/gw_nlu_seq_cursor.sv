@@ -68,6 +68,7 @@ module gw_nlu_seq_cursor
   logic [COUNT_W+PIECE_W-1:0] inner_bytes;
   logic [RUN_W:0] out_run_bytes;
   logic [WPR_W-1:0] out_run_words;
+  logic [STORE_AW-1:0] in_run_words;
 
   // position
   logic [ADDR_W-1:0] cur_in;
@@ -97,6 +98,8 @@ module gw_nlu_seq_cursor
   assign out_run_bytes = (RUN_W + 1)'(run_bytes) << wide_out;
   // only read when the run fits one slot, so the low bits hold the whole count
   assign out_run_words = WPR_W'(out_run_bytes[RUN_W:5]) + WPR_W'(out_run_bytes[4:0] != '0);
+  // a read of several rows is never a piece, so its rows are whole runs
+  assign in_run_words = STORE_AW'(run_bytes[RUN_W-1:5]) + STORE_AW'(run_bytes[4:0] != '0);
 
   assign piece_end = !piece || run_left <= RUN_W'(piece_bytes);
   assign inner_end = piece_end && (piece ? inner_left == COUNT_W'(1)
@@ -124,6 +127,7 @@ module gw_nlu_seq_cursor
     issue.rd.rows = cmd_rows;
     issue.rd.pitch = inner_in_pitch;
     issue.rd.dest = '0;
+    issue.rd.store_step = in_run_words;
 
     issue.cmd.layer = walk_layer;
     issue.cmd.pass = pass;

@@ -106,7 +106,8 @@ module gw_seq_chk
   assert property (32'(slots_held) <= OUT_SLOTS);
 
   // A push without room is dropped by gw_fifo and never reaches its checker. Room is reserved
-  // before the push, by the segment count in compute and in A_RUN for the run milestones.
+  // before the push, by the segment count in compute, and for the milestones in A_RUN and in
+  // the issue of a row-wise request that marks its row.
   assert property (inflight_push |-> inflight_ready);
   assert property (milestone_push |-> milestone_ready);
 

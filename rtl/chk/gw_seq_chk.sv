@@ -90,6 +90,10 @@ module gw_seq_chk
   assert property (wr_valid && !wr_ready |=> wr_valid && $stable(wr_req) && $stable(wr_across));
   assert property (seg_valid && !seg_ready |=> seg_valid && $stable(seg));
 
+  // rows of a read request land on distinct store words
+  assert property (rd_valid |-> rd_req.rows != '0
+                   && (rd_req.rows == ROWS_W'(1) || rd_req.store_step != '0));
+
   // descriptors arrive with consecutive layer numbers
   assert property (desc_valid && desc_ready |-> desc_layer == next_layer);
 
@@ -102,7 +106,8 @@ module gw_seq_chk
   assert property (32'(slots_held) <= OUT_SLOTS);
 
   // A push without room is dropped by gw_fifo and never reaches its checker. Room is reserved
-  // before the push, by the segment count in compute and in A_RUN for the run milestones.
+  // before the push, by the segment count in compute, and for the milestones in A_RUN and in
+  // the issue of a row-wise request that marks its row.
   assert property (inflight_push |-> inflight_ready);
   assert property (milestone_push |-> milestone_ready);
 

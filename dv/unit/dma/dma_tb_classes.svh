@@ -90,6 +90,16 @@
     bit r_valid;
     bit b_valid;
     bit burst_err;
+    bit aw_waits_for_w;
+
+    typedef struct packed {
+      logic [AXI_DATA_W-1:0] data;
+      logic [AXI_STRB_W-1:0] strb;
+      logic last;
+      logic [31:0] since;
+    } w_beat_t;
+
+    w_beat_t w_early[$];
 
     function new(virtual gw_axi_if axi);
       this.axi = axi;
@@ -99,6 +109,8 @@
       rd_q.delete();
       aw_q.delete();
       b_q.delete();
+      w_early.delete();
+      aw_waits_for_w = 0;
       rd_outstanding = 0;
       wr_outstanding = 0;
       r_valid = 0;
@@ -177,6 +189,13 @@
       r_take = axi.rvalid && axi.rready;
       b_take = axi.bvalid && axi.bready;
 
+      // a W beat belongs to an accepted AW still short of beats, or else to the AW on offer
+      // while no whole burst has gone ahead of it
+      if (axi.wvalid && aw_q.size() == 0 && !(axi.awvalid && !w_burst_ahead())) begin
+        fail(axi.awvalid ? "W more than one burst ahead of the AW handshakes" :
+                 "WVALID without an AW");
+      end
+
       // address logs, with the cycle in which each burst was first offered
       if (axi.arvalid && !ar_was_valid) begin
         ar_valid_since = cycle;
@@ -233,44 +252,12 @@
         end
       end
 
-      // write data lands in memory
+      // write data lands in memory, and a beat taken before its AW waits for it
       if (w_take) begin
-        if (aw_q.size() == 0) begin
-          fail("W beat without an accepted AW");
-        end else begin
-          longint unsigned addr;
-          addr = aw_q[0].addr + BEAT * aw_q[0].beat;
-          w_beats++;
-          if (w_beats == 1) begin
-            first_w = cycle;
-          end
-          last_w = cycle;
-          w_log_addr.push_back(addr);
-          w_log_strobed.push_back(axi.wstrb != '0);
-          w_log_start.push_back(w_valid_since);
-          if (axi.wstrb == '0) begin
-            strobe_off_beats++;
-          end
-          for (int b = 0; b < BEAT; b++) begin
-            if (axi.wstrb[b]) begin
-              written[addr+b] = axi.wdata[8*b+:8];
-              if (write_count.exists(addr + b)) begin
-                write_count[addr+b]++;
-              end else begin
-                write_count[addr+b] = 1;
-              end
-            end
-          end
-          aw_q[0].beat++;
-          if (axi.wlast != (aw_q[0].beat == aw_q[0].len)) begin
-            fail($sformatf("WLAST wrong at beat %0d of %0d", aw_q[0].beat, aw_q[0].len));
-          end
-          if (aw_q[0].beat == aw_q[0].len) begin
-            burst = aw_q.pop_front();
-            burst.due = cycle + rand_range(wr_lat_min, wr_lat_max);
-            b_q.push_back(burst);
-          end
-        end
+        w_early.push_back('{axi.wdata, axi.wstrb, axi.wlast, w_valid_since});
+      end
+      while (w_early.size() != 0 && aw_q.size() != 0) begin
+        write_beat(w_early.pop_front());
       end
 
       // read data, in order
@@ -322,12 +309,64 @@
       end
 
       axi.arready <= !chance(stall);
-      axi.awready <= !chance(stall);
       axi.wready <= !chance(stall);
+
+      // AWREADY waits for W: it rises only where WVALID is sure to be high (a beat held
+      // without WREADY) or beats of the offered burst are already taken
+      if (aw_waits_for_w) begin
+        axi.awready <= !chance(stall) && (axi.wvalid && !axi.wready || w_early.size() != 0);
+      end else begin
+        axi.awready <= !chance(stall);
+      end
+    endfunction
+
+    function bit w_burst_ahead();
+      foreach (w_early[i]) begin
+        if (w_early[i].last) begin
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function void write_beat(w_beat_t beat);
+      longint unsigned addr;
+      burst_t burst;
+      addr = aw_q[0].addr + BEAT * aw_q[0].beat;
+      w_beats++;
+      if (w_beats == 1) begin
+        first_w = cycle;
+      end
+      last_w = cycle;
+      w_log_addr.push_back(addr);
+      w_log_strobed.push_back(beat.strb != '0);
+      w_log_start.push_back(beat.since);
+      if (beat.strb == '0) begin
+        strobe_off_beats++;
+      end
+      for (int b = 0; b < BEAT; b++) begin
+        if (beat.strb[b]) begin
+          written[addr+b] = beat.data[8*b+:8];
+          if (write_count.exists(addr + b)) begin
+            write_count[addr+b]++;
+          end else begin
+            write_count[addr+b] = 1;
+          end
+        end
+      end
+      aw_q[0].beat++;
+      if (beat.last != (aw_q[0].beat == aw_q[0].len)) begin
+        fail($sformatf("WLAST wrong at beat %0d of %0d", aw_q[0].beat, aw_q[0].len));
+      end
+      if (aw_q[0].beat == aw_q[0].len) begin
+        burst = aw_q.pop_front();
+        burst.due = cycle + rand_range(wr_lat_min, wr_lat_max);
+        b_q.push_back(burst);
+      end
     endfunction
 
     function bit quiet();
-      return rd_q.size() == 0 && aw_q.size() == 0 && b_q.size() == 0;
+      return rd_q.size() == 0 && aw_q.size() == 0 && b_q.size() == 0 && w_early.size() == 0;
     endfunction
   endclass
 

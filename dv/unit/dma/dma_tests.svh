@@ -494,3 +494,40 @@ task automatic test_pitched_layer();
   wait_done(100000);
   end_test();
 endtask
+
+// a memory whose AWREADY waits for W, as AXI4 allows, with WREADY and ARREADY free
+task automatic test_aw_waits_for_w();
+  longint unsigned cursor;
+  start_test("aw_waits_for_w", 141);
+  mem.aw_waits_for_w = 1;
+  cursor = 32'h0F00_0000;
+  for (int n = 0; n < 40; n++) begin
+    cursor = add_random_write(cursor, (n % 4 == 0) ? 1200 : 120, 6);
+  end
+  for (int n = 0; n < 10; n++) begin
+    add_read(make_read(client_e'($urandom % 3), LAYER_W'($urandom), 32'h0F80_0000 + n * 4096,
+                       pick_row_bytes(), rand_range(1, 4), 512, $urandom));
+  end
+  wait_done(100000);
+  check_memory('0);
+  end_test();
+
+  // a write error and a squash while W runs ahead of its AW
+  start_test("aw_waits_for_w_squash", 142);
+  mem.aw_waits_for_w = 1;
+  check_bursts = 0;
+  buffer.ready_percent = 100;
+  mem.ranges.push_back('{64'h6000_0300, 64'h6000_0310, RESP_SLVERR, 0, 1});
+  add_write(make_write(6, 32'h6000_0000, 900, 2, 900, 0));
+  add_write(make_write(1, 32'h1000_0007, 1024, 16, 1024, 100));
+  add_write(make_write(2, 32'h2010_0000, 300, 4, 400, 200));
+  add_write(make_write(1, 32'h1010_0000, 200, 8, 200, 300));
+  add_write(make_write(6, 32'h6001_0000, 64, 8, 64, 400));
+  while (mem.aw_log.size() < 6 && cycle - test_start < 20000) @(posedge clk);
+  set_squash(1);
+  wait_done(100000);
+  check_squashed_bursts(1);
+  check_memory(8'b0000_0010);
+  check_errors();
+  end_test();
+endtask

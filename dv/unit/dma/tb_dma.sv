@@ -454,6 +454,7 @@ module tb_dma;
     test_errors_rd_wr();
     test_reset_traffic();
     test_perf();
+    test_aw_waits_for_w();
 
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -611,8 +611,9 @@ AXI behaviour
   it.
 * A read may cover bytes outside a tensor within the 16-byte words that hold
   tensor bytes. Writes strobe only output bytes.
-* W beats of a burst are sent only after its AW has been accepted, and in AW
-  order.
+* W bursts are sent in AW order and do not wait for AWREADY. No W beat is
+  sent before the AWVALID of its burst, so W runs at most one burst ahead of
+  the AW handshakes.
 * ``rready`` and ``bready`` can be low at times. The block never waits for a
   W or R channel handshake before completing an AW or AR handshake.
 

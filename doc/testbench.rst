@@ -141,8 +141,9 @@ compares the memory with every ``out`` byte.
 The AXI monitor checks every burst against the AXI behaviour of the
 specification: INCR bursts of 16-byte beats with ID 0 and the fixed cache
 attributes, aligned addresses, the burst length and outstanding limits, no
-4 KiB crossing, WLAST and RLAST on the last beat, W only after its AW, and
-VALID with its payload held until READY. While ``rst_n`` has been low for more
+4 KiB crossing, WLAST and RLAST on the last beat, W bursts in AW order with
+no W beat before its AWVALID and W at most one burst ahead of the AW
+handshakes, and VALID with its payload held until READY. While ``rst_n`` has been low for more
 than one edge, ``pready``, ``m_axi_rready``, ``m_axi_bready`` and every VALID
 output must be low. The monitor does not check the first cycle of a reset,
 although the specification requires these outputs to be low in that cycle as

@@ -594,8 +594,10 @@ AXI behaviour
 * No burst crosses a 4 KiB boundary.
 * A read may cover bytes outside the input tensor within the 16-byte words
   that hold input bytes. Writes strobe only output bytes.
-* W beats of a burst are sent only after its AW has been accepted, and in AW
-  order. A write burst is issued only when all its data is in the block.
+* W bursts are sent in AW order and do not wait for AWREADY. No W beat is
+  sent before the AWVALID of its burst, so W runs at most one burst ahead of
+  the AW handshakes. A write burst is issued only when all its data is in the
+  block.
 * ``rready`` and ``bready`` can be low at times.
 
 Performance

@@ -119,7 +119,7 @@ module gw_dma_chk
   assert property (rvalid && rready |-> reads != '0);
   assert property (bvalid && bready |-> writes != '0);
 
-  // W beats follow their AW, and WLAST ends each burst at its length
+  // W bursts matched to AWs in order, whichever handshake comes first
   localparam int LEN_SLOTS = 16;
   localparam int SLOT_W = $clog2(LEN_SLOTS);
 
@@ -127,6 +127,9 @@ module gw_dma_chk
   logic [SLOT_W-1:0] aw_slot;
   logic [SLOT_W-1:0] w_slot;
   logic [AXI_LEN_W-1:0] beat;
+  logic aw_open;
+  logic w_ahead;
+  logic [AXI_LEN_W-1:0] w_len;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -152,8 +155,15 @@ module gw_dma_chk
     end
   end
 
-  assert property (wvalid |-> aw_slot != w_slot);
-  assert property (wvalid |-> wlast == (beat == lens[w_slot]));
+  // w_slot one past aw_slot is a W burst ended ahead of its AW
+  assign aw_open = (aw_slot != w_slot) && !w_ahead;
+  assign w_ahead = (w_slot == SLOT_W'(aw_slot + 1'b1));
+  assign w_len   = aw_open ? lens[w_slot] : awlen;
+
+  assert property (w_slot != SLOT_W'(aw_slot + 2'd2));
+  assert property (wvalid |-> aw_open || (aw_slot == w_slot) && awvalid);
+  assert property (w_ahead |-> awvalid);
+  assert property (wvalid |-> wlast == (beat == w_len));
 
   // requests move at least one byte
   assert property (rd_req_valid |-> rd_req_row_bytes != '0 && rd_req_rows != '0);

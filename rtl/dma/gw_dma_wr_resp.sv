@@ -40,7 +40,6 @@ module gw_dma_wr_resp
 
   localparam int QUEUE_COUNT_W = $clog2(WR_QUEUE_DEPTH + 1);
 
-  logic [WR_OUT_W-1:0] accepted;
   logic [WR_OUT_W-1:0] outstanding;
 
   // burst decision, in burst order
@@ -90,14 +89,13 @@ module gw_dma_wr_resp
     end
   end
 
-  // W follows its AW handshake, dropped bursts are discarded
+  // W in AW order, dropped bursts discarded
   logic plan_valid;
   logic plan_drop;
   logic plan_ready;
   logic [QUEUE_COUNT_W-1:0] plan_count;
   logic w_free;
   logic load;
-  logic aw_seen;
   logic discard;
 
   gw_fifo #(
@@ -116,22 +114,14 @@ module gw_dma_wr_resp
       .count(plan_count)
   );
 
-  // a slot freed or an AW taken in this cycle counts at once, which saves two cycles on every
-  // turn of a write slot
-  assign aw_seen = (accepted != '0) || aw_valid && aw_ready;
   assign w_free = !w_valid || w_ready;
+  // W does not wait for AWREADY. The decision that raises AWVALID also pushes the plan entry, so
+  // no beat comes before its AWVALID, and the next burst waits for this AW handshake, so W runs
+  // at most one burst ahead.
   assign discard = plan_valid && plan_drop && beat_valid;
-  assign load = plan_valid && !plan_drop && beat_valid && aw_seen && w_free;
+  assign load = plan_valid && !plan_drop && beat_valid && w_free;
   assign beat_ready = discard || load;
   assign plan_ready = (discard || load) && beat.last;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      accepted <= '0;
-    end else begin
-      accepted <= accepted + WR_OUT_W'(aw_valid && aw_ready) - WR_OUT_W'(load && beat.last);
-    end
-  end
 
   // strobes are cleared at load so that a held beat never changes
   always_ff @(posedge clk) begin

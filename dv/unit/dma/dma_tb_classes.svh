@@ -100,6 +100,8 @@
     } w_beat_t;
 
     w_beat_t w_early[$];
+    int unsigned early_beats;
+    int unsigned early_bursts;
 
     function new(virtual gw_axi_if axi);
       this.axi = axi;
@@ -155,6 +157,8 @@
       w_log_addr.delete();
       w_log_strobed.delete();
       w_log_start.delete();
+      early_beats = 0;
+      early_bursts = 0;
     endfunction
 
     function axi_resp_e resp_of(longint unsigned lo, longint unsigned hi, bit write);
@@ -255,6 +259,10 @@
       // write data lands in memory, and a beat taken before its AW waits for it
       if (w_take) begin
         w_early.push_back('{axi.wdata, axi.wstrb, axi.wlast, w_valid_since});
+        if (aw_q.size() == 0) begin
+          early_beats++;
+          early_bursts += axi.wlast;
+        end
       end
       while (w_early.size() != 0 && aw_q.size() != 0) begin
         write_beat(w_early.pop_front());

@@ -510,6 +510,9 @@ task automatic test_aw_waits_for_w();
   end
   wait_done(100000);
   check_memory('0);
+  $display("  %0d W beats and %0d whole bursts taken before their AW", mem.early_beats,
+           mem.early_bursts);
+  if (mem.early_bursts == 0) fail("no W burst ended before its AW");
   end_test();
 
   // a write error and a squash while W runs ahead of its AW

@@ -697,11 +697,10 @@ the plain tasks, so the plain covers hold for them as well.
    * - ``gw_dma`` ``write_count``
      - unbounded (PDR)
      - the count of outstanding write bursts as above, proved together with
-       three invariants that make it inductive: at most eight bursts
-       outstanding, bursts accepted on AW and not yet ended by WLAST equal
-       the ``accepted`` count of gw_dma_wr_resp plus one while the W register
-       holds a last beat, and bursts accepted on AW equal those still in W
-       plus those awaiting B
+       two invariants that make it inductive: at most eight bursts
+       outstanding, and bursts accepted on AW equal those still in W plus
+       those awaiting B, with W bursts matched to AWs in order whichever
+       handshake comes first
    * - ``gw_csr`` ``order``
      - 26 steps
      - two layers pushed, handed over, completed and popped in order (cover

@@ -251,14 +251,20 @@ module gw_dma_fv
     end
   end
 
-  // write subordinate, with B only for bursts whose data is complete
+  // write subordinate, with W bursts matched to AWs in order whichever handshake comes first,
+  // and B only for bursts that have both
   logic [AQ_DEPTH-1:0][AXI_LEN_W-1:0] aq_len;
   logic [AQ_PTR_W-1:0] aq_head;
   logic [AQ_PTR_W-1:0] aq_tail;
   logic [AQ_PTR_W:0] aw_open;
+  logic [1:0] w_ahead;
   logic [AQ_PTR_W:0] writes;
   logic [AQ_PTR_W:0] b_owed;
   logic [AXI_LEN_W-1:0] w_beat;
+  logic [AXI_LEN_W-1:0] w_burst_len;
+  logic aq_push;
+  logic aq_pop;
+  logic b_new;
   logic b_hold;
   logic [1:0] b_resp_hold;
 
@@ -268,8 +274,14 @@ module gw_dma_fv
   assign axi.bresp = b_hold ? b_resp_hold : pick.b_resp;
   assign axi.bid = '0;
 
+  // an AW waits in the queue for its W burst unless that burst has already ended or ends now
+  assign aq_push = aw_take && (w_ahead == '0) && !(w_end && (aw_open == '0));
+  assign aq_pop = w_end && (aw_open != '0);
+  assign b_new = aw_take && (w_end || (w_ahead != '0)) || w_end && (aw_open != '0);
+  assign w_burst_len = (aw_open != '0) ? aq_len[aq_head] : axi.awlen;
+
   always_ff @(posedge clk) begin
-    if (aw_take) begin
+    if (aq_push) begin
       aq_len[aq_tail] <= axi.awlen;
     end
   end
@@ -279,21 +291,27 @@ module gw_dma_fv
       aq_head <= '0;
       aq_tail <= '0;
       aw_open <= '0;
+      w_ahead <= '0;
       writes <= '0;
       b_owed <= '0;
       w_beat <= '0;
       b_hold <= 1'b0;
       b_resp_hold <= '0;
     end else begin
-      if (aw_take) begin
+      if (aq_push) begin
         aq_tail <= aq_tail + 1'b1;
       end
-      if (w_end) begin
+      if (aq_pop) begin
         aq_head <= aq_head + 1'b1;
       end
-      aw_open <= aw_open + (AQ_PTR_W + 1)'(aw_take) - (AQ_PTR_W + 1)'(w_end);
+      aw_open <= aw_open + (AQ_PTR_W + 1)'(aq_push) - (AQ_PTR_W + 1)'(aq_pop);
+      if (aw_take && (w_ahead != '0) && !w_end) begin
+        w_ahead <= w_ahead - 1'b1;
+      end else if (w_end && (aw_open == '0) && !aw_take && (w_ahead != '1)) begin
+        w_ahead <= w_ahead + 1'b1;
+      end
       writes <= writes + (AQ_PTR_W + 1)'(aw_take) - (AQ_PTR_W + 1)'(b_take);
-      b_owed <= b_owed + (AQ_PTR_W + 1)'(w_end) - (AQ_PTR_W + 1)'(b_take);
+      b_owed <= b_owed + (AQ_PTR_W + 1)'(b_new) - (AQ_PTR_W + 1)'(b_take);
       if (w_take) begin
         w_beat <= axi.wlast ? '0 : w_beat + 1'b1;
       end
@@ -683,14 +701,12 @@ module gw_dma_fv
   // internal views of the engine's own burst counts
   logic [$clog2(RD_OUTSTANDING+1)-1:0] rd_outstanding;
   logic [$clog2(WR_OUTSTANDING+1)-1:0] wr_outstanding;
-  logic [$clog2(WR_OUTSTANDING+1)-1:0] wr_accepted;
   logic track_valid;
   logic track_marker;
   logic [ADDR_W-LANE_W-1:0] track_addr;
 
   assign rd_outstanding = dut.u_rd.u_burst.outstanding;
   assign wr_outstanding = dut.u_wr.u_resp.outstanding;
-  assign wr_accepted = dut.u_wr.u_resp.accepted;
   assign track_valid = dut.u_rd.track_valid;
   assign track_marker = dut.u_rd.track.marker;
   assign track_addr = dut.u_rd.track.addr;
@@ -704,7 +720,8 @@ module gw_dma_fv
   logic rd_count_ok;
   logic wr_count_ok;
   logic wr_slots_ok;
-  logic aw_open_ok;
+  logic w_ahead_ok;
+  logic w_paired_ok;
   logic writes_split_ok;
   logic src_owned;
   logic done_owned;
@@ -736,16 +753,20 @@ module gw_dma_fv
   assign ar_in_request = ar_found
       && (32'(rd_slot[ar_slot].ar_beats) + 32'(axi.arlen) + 1 <= 32'(rd_slot[ar_slot].beats));
 
-  // beat conservation on the write side
-  assign w_owned = (aw_open != '0);
-  assign w_last_ok = (axi.wlast == (w_beat == aq_len[aq_head]));
+  // beat conservation on the write side, with a W beat owned by an accepted AW still short of
+  // its W burst, or else by the AW on offer while no W burst has gone ahead of it
+  assign w_owned = (aw_open != '0) || axi.awvalid && (w_ahead == '0);
+  assign w_last_ok = (axi.wlast == (w_beat == w_burst_len));
   assign wr_count_ok = (32'(writes) <= WR_OUTSTANDING)
       && (32'(wr_outstanding) == 32'(writes) + 32'(axi.awvalid));
 
-  // slots, open bursts and the split of accepted bursts, which make the burst count inductive
+  // slots and the split of accepted bursts, which make the burst count inductive
   assign wr_slots_ok = (32'(wr_outstanding) <= WR_OUTSTANDING);
-  assign aw_open_ok = (32'(aw_open) == 32'(wr_accepted) + 32'(axi.wvalid && axi.wlast));
   assign writes_split_ok = (32'(writes) == 32'(aw_open) + 32'(b_owed));
+  assign w_paired_ok = (aw_open == '0) || (w_ahead == '0);
+
+  // W at most one burst ahead of the AW handshakes
+  assign w_ahead_ok = (w_ahead == '0) || (w_ahead == 2'd1) && (aw_open == '0) && axi.awvalid;
 
   assign aw_in_request = (aw_seq != wr_seq)
       && (32'(aw_beats) + 32'(axi.awlen) + 1 <= 32'(aw_expect));
@@ -766,8 +787,8 @@ module gw_dma_fv
   // nothing left over when an engine reports idle
   assign rd_idle_ok = (reads == '0) && !axi.arvalid;
   assign rd_idle_clean = !rd_slot[0].live && !rd_slot[1].live;
-  assign wr_idle_ok = (writes == '0) && (aw_open == '0) && (b_owed == '0) && !axi.awvalid
-      && !axi.wvalid && (src_seq == wr_seq) && (done_seq == wr_seq);
+  assign wr_idle_ok = (writes == '0) && (aw_open == '0) && (w_ahead == '0) && (b_owed == '0)
+      && !axi.awvalid && !axi.wvalid && (src_seq == wr_seq) && (done_seq == wr_seq);
 
   // words delivered per read request
   for (genvar c = 0; c < CLIENTS; c++) begin : g_fill_terms
@@ -806,6 +827,8 @@ module gw_dma_fv
 `endif
 `ifdef GW_FV_REACH_WRITE
   cover property (@(posedge clk) rst_n && wr_req.done);
+  cover property (@(posedge clk) rst_n && w_take && (aw_open == '0) && !aw_take);
+  cover property (@(posedge clk) rst_n && w_end && (aw_open == '0) && !aw_take);
   cover property (@(posedge clk) rst_n && wr_req.src_done && wr_slot[src_seq[0]].across
       && (wr_slot[src_seq[0]].rows == ROWS_W'(2)));
   cover property (@(posedge clk) rst_n && w_take && w_req_end && wr_slot[w_seq[0]].across
@@ -829,7 +852,7 @@ module gw_dma_fv
 
 `ifdef GW_FV_WRITE_COUNT
   assert property (@(posedge clk) !rst_n || wr_count_ok);
-  assert property (@(posedge clk) !rst_n || wr_slots_ok && aw_open_ok && writes_split_ok);
+  assert property (@(posedge clk) !rst_n || wr_slots_ok && writes_split_ok && w_paired_ok);
 `endif
 
 `ifdef GW_FV_READ
@@ -853,7 +876,7 @@ module gw_dma_fv
   assert property (@(posedge clk) !rst_n || !axi.awvalid || aw_in_page);
   assert property (@(posedge clk) !rst_n || !axi.wvalid || w_owned && w_last_ok);
   assert property (@(posedge clk) !rst_n || wr_count_ok);
-  assert property (@(posedge clk) !rst_n || wr_slots_ok && aw_open_ok && writes_split_ok);
+  assert property (@(posedge clk) !rst_n || wr_slots_ok && writes_split_ok && w_ahead_ok);
   assert property (@(posedge clk) !rst_n || !wr_req.src_done || src_owned);
   assert property (@(posedge clk) !rst_n || !wr_req.done || done_owned);
   assert property (@(posedge clk) !rst_n || !ctl.wr_idle || wr_idle_ok);
@@ -920,8 +943,10 @@ module gw_dma_fv
 `endif
 
   // write engine
+  assert property (axi.awvalid |-> aw_in_page);
+  assert property (axi.wvalid |-> w_owned && w_last_ok);
   assert property (wr_count_ok);
-  assert property (wr_slots_ok && aw_open_ok && writes_split_ok);
+  assert property (wr_slots_ok && writes_split_ok && w_ahead_ok);
   assert property (wr_req.src_done |-> src_owned);
   assert property (wr_req.done |-> done_owned);
   assert property (ctl.wr_idle |-> wr_idle_ok);

@@ -114,10 +114,10 @@ module gw_dma_wr_resp
       .count(plan_count)
   );
 
-  assign w_free = !w_valid || w_ready;
   // W does not wait for AWREADY. The decision that raises AWVALID also pushes the plan entry, so
-  // no beat comes before its AWVALID, and the next burst waits for this AW handshake, so W runs
-  // at most one burst ahead.
+  // no beat comes before its AWVALID. The next burst is decided only as this AW is taken, which
+  // keeps W at most one burst ahead.
+  assign w_free = !w_valid || w_ready;
   assign discard = plan_valid && plan_drop && beat_valid;
   assign load = plan_valid && !plan_drop && beat_valid && w_free;
   assign beat_ready = discard || load;

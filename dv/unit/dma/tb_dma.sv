@@ -457,6 +457,7 @@ module tb_dma;
     test_reset_traffic();
     test_perf();
     test_store_step();
+    test_aw_waits_for_w();
 
     if (errors == 0) begin
       $display("TEST PASSED");

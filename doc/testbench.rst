@@ -148,6 +148,20 @@ output must be low. The monitor does not check the first cycle of a reset,
 although the specification requires these outputs to be low in that cycle as
 well.
 
+The monitor matches W bursts to write addresses in the order in which their
+AWVALID rises, not in the order of the AW handshakes, because W data need not
+wait for AWREADY. It fails the test on any of these:
+
+* WVALID high while every AW presented so far already has its W burst, so a
+  W beat comes before the AWVALID of its burst. A beat in the cycle in which
+  AWVALID rises is allowed.
+* WVALID high for a burst more than one ahead of the accepted AWs.
+* WLAST on another beat than the AWLEN-th of the matched AW.
+* A B response before the AW handshake or the last W beat of its burst.
+
+The bus counts as quiet only when no AW is presented without its W burst, no
+W burst is complete without its AW and no response is due.
+
 An APB access other than a push must complete without wait states, and a push
 within 64 wait states. The driver sets ``paddr`` bits 1:0 and ``pprot`` at
 random, gives writes to W1C and WO registers random strobes, and drives noise
@@ -163,6 +177,9 @@ sees stale data, and one that writes too early changes what an older layer
 still reads. Each of ``arready``, ``awready`` and ``wready`` is low, and an R
 beat is held back, with the ``stall`` probability in every cycle. B responses
 are not stalled. While ``rvalid`` is low the R payload lines carry noise.
+W beats are taken ahead of their AW as AXI4 allows. They are queued and
+assigned to the next accepted AW in order, and each counts from the cycle of
+its own handshake for the checks that follow an error response.
 
 Memory that no ``mem`` line gives reads as a function of its address alone, so
 it does not change between runs or seeds. When ``rst_n`` is low, the memory
@@ -409,6 +426,14 @@ Plusargs
        B response waits, and W only for an accepted AW, so a block that held
        an address handshake on a data or response handshake would hang. A
        case selects it with its ``plusargs`` key.
+   * - ``+aw_waits_w``
+     - The memory model raises ``awready`` only in a cycle in which
+       ``wvalid`` is high for the burst of the waiting AW, or once W beats of
+       that burst have been taken. ``arready`` and ``wready`` keep only the
+       ``stall`` draws, so a block whose W data waits for the AW handshake
+       hangs. With ``+dependent_ready`` as well, ``wready`` no longer waits
+       for an accepted AW, because the two rules together would deadlock any
+       manager.
    * - ``+read_words_check``
      - Fail a read of any 16-byte word that holds no byte of a pushed layer's
        input, weight blob or parameter table.
@@ -428,10 +453,11 @@ not be generated or built, or ended without a result line.
 
 Random runs are the cases ``rand_sN``, where N is the seed of the drawing and
 of the simulation. ``make test`` runs seeds 1 to 64 with at least 24 layers
-each. ``make soak`` runs 200 seeds from 1000 instead of the fixed ones
-(``SOAK_SEEDS`` and ``SOAK_BASE`` set the count and the first seed), and
-``SOAK_CONFIG=reduced`` runs them on the reduced build with the reduced case
-folder. It is not part of CI. A random case is selected by its exact name, so any
+each. Seeds that are a multiple of 4 are simulated with ``+aw_waits_w``,
+which changes no drawn layer. ``make soak`` runs 200 seeds from 1000 instead
+of the fixed ones (``SOAK_SEEDS`` and ``SOAK_BASE`` set the count and the
+first seed), and ``SOAK_CONFIG=reduced`` runs them on the reduced build with
+the reduced case folder. It is not part of CI. A random case is selected by its exact name, so any
 seed can be rerun alone, and for every failing random case the runner prints
 the command that reruns it.
 

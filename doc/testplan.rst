@@ -203,12 +203,20 @@ table names only the cases that aim at a feature.
    * - Interrupt levels and enables
      - every case, ``dir_push_refusals`` (``irq_error`` on a malformed push),
        ``dir_flat`` (random enables)
-   * - AXI protocol, outstanding limits, 4 KiB rule, W after AW
+   * - AXI protocol, outstanding limits, 4 KiB rule, W bursts in AW order
      - every case
    * - No AR or AW handshake waits for an R or W handshake, against a
        subordinate that takes an address only while its response channel is
        free and data only for an accepted address (``+dependent_ready``)
      - ``axi_dependent_ready``
+   * - W data does not wait for the AW handshake, against a subordinate that
+       raises AWREADY only while WVALID is high or once beats of the burst
+       were taken (``+aw_waits_w``). W bursts follow AW order, no W beat
+       comes before its AWVALID and W runs at most one burst ahead of the
+       AW handshakes
+     - ``axi_aw_waits_w``, ``axi_aw_waits_w_outstanding`` (several write
+       bursts outstanding under stalls), ``reduced/reduced_axi_aw_waits_w``,
+       and ``rand_sN`` for N a multiple of 4
    * - Reads touch only 16-byte words that hold a byte of an input, weight
        blob or parameter table (``+read_words_check``)
      - ``read_words_only``

@@ -70,8 +70,13 @@ def name_seed(name):
     return zlib.crc32(name.encode()) & 0x7FFF_FFFF
 
 
+def random_plusargs(seed):
+    """Every fourth seed runs against a memory model whose AWREADY waits for W."""
+    return ["+aw_waits_w"] if seed % 4 == 0 else []
+
+
 def random_case(seed, layers=RANDOM_LAYERS):
-    return Case(name=f"rand_s{seed}", seed=seed, layers=layers)
+    return Case(name=f"rand_s{seed}", seed=seed, layers=layers, plusargs=random_plusargs(seed))
 
 
 def load_cases(include_accuracy, soak=0, layers=RANDOM_LAYERS, soak_base=SOAK_FIRST_SEED):

@@ -521,6 +521,8 @@ Performance
 ``make nlu-perf`` runs the directed perf cases under read and write-response
 latency 50 to 300 and stall probability 0.1, and the case files with perf
 lines. The perf monitor assigns every beat to a descriptor by its address.
+It takes a write burst's address when its AWVALID rises, because the W beats
+of the burst can come before the AW handshake.
 
 .. list-table::
    :header-rows: 1
@@ -749,7 +751,8 @@ assertions on and a random initial state. Case names carry the prefix
    * - ``make nlu-test``
      - Every case file of ``dv/nlu/tests/cases`` through
        ``dv/nlu/model/gen.py``, random seeds ``nlu_rand_s1`` to
-       ``nlu_rand_s32`` of 16 descriptors each, the drawn runs kept in
+       ``nlu_rand_s32`` of 16 descriptors each (those with a seed that is a
+       multiple of 4 with ``+aw_waits_w``), the drawn runs kept in
        ``dv/nlu/tests/cases/drawn`` (``nlu_drawn_NAME``), and the directed tests
        ``dir_nlu_TEST_sN``. A missing case folder fails.
    * - ``make nlu-perf``

@@ -117,6 +117,12 @@ only the cases that aim at a feature.
      - ``malformed_checks``
    * - Refusals with checks 1 and 2
      - ``refusals_1_2``
+   * - W data that does not wait for the AW handshake, against a
+       subordinate that raises AWREADY only while WVALID is high or once
+       beats of the burst were taken (``+aw_waits_w``), with one small
+       descriptor and with every function under stalls and long latencies
+     - ``axi_aw_waits_w``, ``axi_aw_waits_w_functions``, and
+       ``nlu_rand_sN`` for N a multiple of 4
    * - Throughput and the gap between descriptors
      - ``perf_planar``, ``perf_interleaved``, ``perf_back_to_back``,
        ``dependent_gap``

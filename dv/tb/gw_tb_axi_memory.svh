@@ -21,6 +21,7 @@ class gw_tb_axi_memory;
   gw_tb_burst responses[$];
   bit [127:0] early_data[$];
   bit [15:0] early_strobe[$];
+  longint early_cycle[$];
   bit rvalid;
   bit bvalid;
   bit [31:0] error_addresses[$];
@@ -28,13 +29,13 @@ class gw_tb_axi_memory;
   longint write_beats;
   bit reset_noise;
   bit dependent_ready;
+  bit aw_waits_w;
   bit read_words_check;
   bit readable[bit [27:0]];
   int unreadable;
 
   // bursts and strobed beats that start more than eight cycles after the first error response
   longint error_cycle;
-  longint now;
   gw_tb_burst late_bursts[$];
   bit [31:0] late_strobed[$];
   bit previous_arvalid;
@@ -50,6 +51,7 @@ class gw_tb_axi_memory;
     plan = test_plan;
     board = scoreboard;
     dependent_ready = $test$plusargs("dependent_ready");
+    aw_waits_w = $test$plusargs("aw_waits_w");
     read_words_check = $test$plusargs("read_words_check");
   endfunction
 
@@ -125,6 +127,7 @@ class gw_tb_axi_memory;
     responses.delete();
     early_data.delete();
     early_strobe.delete();
+    early_cycle.delete();
     rvalid = 0;
     bvalid = 0;
     error_cycle = 0;
@@ -152,11 +155,11 @@ class gw_tb_axi_memory;
     end
   endfunction
 
-  function void accept_write_beat(bit [127:0] data, bit [15:0] strobe);
+  function void accept_write_beat(bit [127:0] data, bit [15:0] strobe, longint cycle);
     gw_tb_burst burst = writes[0];
     bit [31:0] address = burst.address + 32'(16 * burst.done);
     board.write_beat(address, data, strobe);
-    if (error_cycle != 0 && now > error_cycle + 8 && strobe != 0) late_strobed.push_back(address);
+    if (after_error(cycle) && strobe != 0) late_strobed.push_back(address);
     burst.data.push_back(data);
     burst.strobe.push_back(strobe);
     burst.done++;
@@ -200,7 +203,6 @@ class gw_tb_axi_memory;
       reset();
       return;
     end
-    now = cycle;
     note_new_bursts(cycle);
 
     // read address
@@ -214,7 +216,7 @@ class gw_tb_axi_memory;
       reads.push_back(burst);
     end
 
-    // write address, then any data that came ahead of it
+    // write address, then any data that came ahead of it, each beat with its own cycle
     if (vif.awvalid && vif.awready) begin
       gw_tb_burst burst = new();
       burst.address = vif.awaddr;
@@ -225,9 +227,10 @@ class gw_tb_axi_memory;
     if (vif.wvalid && vif.wready) begin
       early_data.push_back(vif.wdata);
       early_strobe.push_back(vif.wstrb);
+      early_cycle.push_back(cycle);
     end
     while (early_data.size() > 0 && writes.size() > 0)
-      accept_write_beat(early_data.pop_front(), early_strobe.pop_front());
+      accept_write_beat(early_data.pop_front(), early_strobe.pop_front(), early_cycle.pop_front());
     foreach (responses[i])
       if (responses[i].ready == 0)
         responses[i].ready = cycle + longint'(rng.range(plan.wr_latency_min, plan.wr_latency_max));
@@ -282,8 +285,13 @@ class gw_tb_axi_memory;
     if (dependent_ready) begin
       arready &= !rvalid;
       awready &= !bvalid;
-      wready &= writes.size() > 0;
+      if (!aw_waits_w) wready &= writes.size() > 0;
     end
+
+    // AW waits for data of its own burst. With every accepted AW complete, a beat taken or held
+    // at this edge belongs to the next AW, and a held beat stays valid in the next cycle.
+    if (aw_waits_w)
+      awready &= writes.size() == 0 && (early_data.size() > 0 || (vif.wvalid && !vif.wready));
     vif.arready <= arready;
     vif.awready <= awready;
     vif.wready <= wready;

@@ -39,6 +39,7 @@ class gw_tb_axi_monitor;
   int write_beat;
   int aw_accepted;
   int w_bursts_done;
+  int b_done;
   int reads_outstanding;
   int writes_outstanding;
   int reads_outstanding_peak;
@@ -71,7 +72,7 @@ class gw_tb_axi_monitor;
 
   function bit quiet();
     return reads_outstanding == 0 && writes_outstanding == 0 && w_bursts_done == aw_accepted &&
-        write_beat == 0;
+        write_lengths.size() == 0 && write_beat == 0;
   endfunction
 
   function void reset();
@@ -81,6 +82,7 @@ class gw_tb_axi_monitor;
     write_beat = 0;
     aw_accepted = 0;
     w_bursts_done = 0;
+    b_done = 0;
     reads_outstanding = 0;
     writes_outstanding = 0;
     previous_awvalid = 0;
@@ -151,7 +153,10 @@ class gw_tb_axi_monitor;
         gw_tb_log::error("W payload changed before wready");
     end
     if (vif.arvalid && !(previous_arvalid && !previous_arready)) last_new_ar = cycle;
-    if (vif.awvalid && !(previous_awvalid && !previous_awready)) last_new_aw = cycle;
+    if (vif.awvalid && !(previous_awvalid && !previous_awready)) begin
+      last_new_aw = cycle;
+      write_lengths.push_back(int'(vif.awlen) + 1);
+    end
 
     if (trace) print_handshakes(cycle);
 
@@ -182,10 +187,10 @@ class gw_tb_axi_monitor;
       end
     end
 
-    // write bursts, with W only behind an accepted AW
+    // W bursts are matched to AWs in order from the cycle an AWVALID rises, so a burst's data
+    // may come ahead of its AW handshake but not ahead of its AWVALID
     if (aw_handshake) begin
       check_address("AW", aw_beat(), write_len_max);
-      write_lengths.push_back(int'(vif.awlen) + 1);
       aw_accepted++;
       writes_outstanding++;
       aw_count++;
@@ -195,14 +200,17 @@ class gw_tb_axi_monitor;
         writes_outstanding_peak = writes_outstanding;
       coverage.sample_write(vif.awaddr, int'(vif.awlen) + 1, writes_outstanding);
     end
-    if (vif.wvalid && aw_accepted == w_bursts_done)
-      gw_tb_log::error("wvalid high before the AW of its burst was accepted");
+    if (vif.wvalid && write_lengths.size() == 0)
+      gw_tb_log::error("wvalid high before the AWVALID of its burst");
+    else if (vif.wvalid && w_bursts_done > aw_accepted)
+      gw_tb_log::error($sformatf("W of write burst %0d more than one burst ahead of %0d accepted AWs",
+                                 w_bursts_done + 1, aw_accepted));
     if (w_handshake) begin
       w_beats++;
-      coverage.sample_strobe(vif.wstrb);
       last_w_beat = cycle;
       last_w_beat_was_last = vif.wlast;
       if (write_lengths.size() > 0) begin
+        coverage.sample_strobe(vif.wstrb, write_beat, write_lengths[0]);
         write_beat++;
         if (vif.wlast != (write_beat == write_lengths[0]))
           gw_tb_log::error($sformatf("wlast %0d on beat %0d of %0d", vif.wlast, write_beat,
@@ -216,6 +224,9 @@ class gw_tb_axi_monitor;
     end
     if (b_handshake) begin
       if (writes_outstanding == 0) gw_tb_log::error("B response with no write burst outstanding");
+      else if (b_done >= w_bursts_done)
+        gw_tb_log::error("B response before the last W beat of its burst");
+      b_done++;
       coverage.sample_response(vif.bresp);
       writes_outstanding--;
     end

@@ -12,7 +12,7 @@ class gw_tb_sampler;
   virtual function void sample_write(bit [31:0] address, int burst_beats, int in_flight);
   endfunction
 
-  virtual function void sample_strobe(bit [15:0] strobe);
+  virtual function void sample_strobe(bit [15:0] strobe, int beat, int length);
   endfunction
 
   virtual function void sample_response(bit [1:0] response);
@@ -213,7 +213,7 @@ class gw_tb_coverage extends gw_tb_sampler;
     write_cg.sample();
   endfunction
 
-  virtual function void sample_strobe(bit [15:0] strobe);
+  virtual function void sample_strobe(bit [15:0] strobe, int beat, int length);
     strobe_kind = strobe == 0 ? 0 : strobe == 16'hffff ? 2 : 1;
     strobe_cg.sample();
   endfunction

@@ -105,6 +105,10 @@ class gw_tb_env;
     stepped_at = $time;
     -> stepped;
     if (cycle >= plan.timeout) begin
+      gw_tb_log::info($sformatf("awvalid %0d awready %0d wvalid %0d wready %0d, %0d AW %0d W %0d B",
+                                axi_vif.awvalid, axi_vif.awready, axi_vif.wvalid,
+                                axi_vif.wready, monitor.aw_accepted, monitor.w_bursts_done,
+                                monitor.b_done));
       gw_tb_log::error($sformatf("watchdog fired after %0d cycles", cycle));
       finish();
     end

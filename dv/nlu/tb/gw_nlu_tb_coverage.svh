@@ -67,10 +67,6 @@ class gw_nlu_tb_coverage extends gw_tb_sampler;
   bit error_open;
   int error_cancelled;
 
-  // W beats of the write bursts in flight
-  int write_lengths[$];
-  int write_beat;
-
   covergroup desc_cg;
     func_cp: coverpoint func {
       bins sigmoid = {FUNC_SIGMOID};
@@ -349,25 +345,12 @@ class gw_nlu_tb_coverage extends gw_tb_sampler;
     this.burst_beats = burst_beats;
     this.in_flight = in_flight;
     write_cg.sample();
-    write_lengths.push_back(burst_beats);
   endfunction
 
-  virtual function void sample_strobe(bit [15:0] strobe);
-    if (write_lengths.size() == 0) return;
-    first_partial = write_beat == 0 && strobe != 16'hffff;
-    last_partial = write_beat == write_lengths[0] - 1 && strobe != 16'hffff;
+  virtual function void sample_strobe(bit [15:0] strobe, int beat, int length);
+    first_partial = beat == 0 && strobe != 16'hffff;
+    last_partial = beat == length - 1 && strobe != 16'hffff;
     strobe_cg.sample();
-    write_beat++;
-    if (write_beat == write_lengths[0]) begin
-      void'(write_lengths.pop_front());
-      write_beat = 0;
-    end
-  endfunction
-
-  // a reset drops the bursts in flight
-  function void forget_bursts();
-    write_lengths.delete();
-    write_beat = 0;
   endfunction
 
   function void sample_irq(bit is_error, bit rising, bit [1:0] enable);

@@ -244,7 +244,6 @@ class gw_nlu_tb_env extends gw_tb_env;
     if (!axi_vif.rst_n) begin
       forget_drain();
       nlu_coverage.forget_abort();
-      nlu_coverage.forget_bursts();
       irq_done_before = 0;
       irq_error_before = 0;
       return;

@@ -32,6 +32,7 @@ class gw_nlu_tb_perf;
   int write_beats[$];
   int write_owner;
   int write_done;
+  bit aw_waiting;
   int response_desc[$];
   bit [31:0] response_address[$];
   int response_beats[$];
@@ -100,6 +101,7 @@ class gw_nlu_tb_perf;
     write_address.delete();
     write_beats.delete();
     write_done = 0;
+    aw_waiting = 0;
     response_desc.delete();
     response_address.delete();
     response_beats.delete();
@@ -177,10 +179,12 @@ class gw_nlu_tb_perf;
         read_error_noted = 0;
       end
     end
-    if (vif.awvalid && vif.awready) begin
+    // W data can come ahead of its AW handshake, so a burst is known from its first AWVALID
+    if (vif.awvalid && !aw_waiting) begin
       write_address.push_back(vif.awaddr);
       write_beats.push_back(int'(vif.awlen) + 1);
     end
+    aw_waiting = vif.awvalid && !vif.awready;
 
     // a burst takes the owner of its first beat
     if (vif.wvalid && vif.wready && write_address.size() > 0) begin

@@ -93,7 +93,8 @@ def run_case(case, build_dir, timeout, coverage):
 
 
 def random_case(seed, layers=runner.RANDOM_LAYERS):
-    return runner.Case(name=f"nlu_rand_s{seed}", seed=seed, layers=layers)
+    return runner.Case(name=f"nlu_rand_s{seed}", seed=seed, layers=layers,
+                       plusargs=runner.random_plusargs(seed))
 
 
 def selected(case, patterns):

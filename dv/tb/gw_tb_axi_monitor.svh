@@ -187,8 +187,8 @@ class gw_tb_axi_monitor;
       end
     end
 
-    // W bursts are matched to AWs in order from the cycle an AWVALID rises, so a burst's data
-    // may come ahead of its AW handshake but not ahead of its AWVALID
+    // W bursts match AWs in order from the cycle each AWVALID rises, so data may come ahead of
+    // its AW handshake but not ahead of its AWVALID
     if (aw_handshake) begin
       check_address("AW", aw_beat(), write_len_max);
       aw_accepted++;
@@ -203,7 +203,7 @@ class gw_tb_axi_monitor;
     if (vif.wvalid && write_lengths.size() == 0)
       gw_tb_log::error("wvalid high before the AWVALID of its burst");
     else if (vif.wvalid && w_bursts_done > aw_accepted)
-      gw_tb_log::error($sformatf("W of write burst %0d more than one burst ahead of %0d accepted AWs",
+      gw_tb_log::error($sformatf("W of burst %0d more than one ahead of %0d accepted AWs",
                                  w_bursts_done + 1, aw_accepted));
     if (w_handshake) begin
       w_beats++;

@@ -66,6 +66,7 @@ module gw_dma_fv
     logic rd_merged;
     logic [PITCH_PICK_W-1:0] rd_pitch;
     logic [DEST_PICK_W-1:0] rd_dest;
+    logic rd_gap;
     logic wr_valid;
     logic [LAYER_PICK_W-1:0] wr_layer;
     logic wr_near;
@@ -361,11 +362,12 @@ module gw_dma_fv
     client_e client;
     logic [LAYER_W-1:0] layer;
     logic [STORE_AW-1:0] dest;
+    logic [STORE_AW-1:0] store_step;
     logic [CNT_W-1:0] row_words;
     logic [ROWS_W-1:0] rows;
     logic [CNT_W-1:0] col;
     logic [ROWS_W-1:0] row;
-    logic [STORE_AW-1:0] words;
+    logic [STORE_AW-1:0] row_start;
     logic [CNT_W-1:0] beats;
     logic [CNT_W-1:0] ar_beats;
   } rd_slot_t;
@@ -386,6 +388,7 @@ module gw_dma_fv
     rd_new.rows = ROWS_W'(pick.rd_rows) + 1'b1;
     rd_new.pitch = pick.rd_merged ? ADDR_W'(rd_new.row_bytes) : ADDR_W'(pick.rd_pitch);
     rd_new.dest = STORE_AW'(pick.rd_dest);
+    rd_new.store_step = STORE_AW'(words_of(rd_new.row_bytes)) + STORE_AW'({pick.rd_gap, 1'b0});
   end
 
 `ifdef GW_FV_SQUASH
@@ -522,10 +525,11 @@ module gw_dma_fv
     end else begin
       for (int c = 0; c < CLIENTS; c++) begin
         if (fill_take[c] && fill_found[c]) begin
-          rd_slot[fill_slot[c]].words <= rd_slot[fill_slot[c]].words + 1'b1;
           if (rd_slot[fill_slot[c]].col + 1'b1 == rd_slot[fill_slot[c]].row_words) begin
             rd_slot[fill_slot[c]].col <= '0;
             rd_slot[fill_slot[c]].row <= rd_slot[fill_slot[c]].row + 1'b1;
+            rd_slot[fill_slot[c]].row_start <= rd_slot[fill_slot[c]].row_start
+                + rd_slot[fill_slot[c]].store_step;
           end else begin
             rd_slot[fill_slot[c]].col <= rd_slot[fill_slot[c]].col + 1'b1;
           end
@@ -545,11 +549,12 @@ module gw_dma_fv
         rd_slot[rd_seq[0]].client <= rd_req.req.client;
         rd_slot[rd_seq[0]].layer <= rd_req.req.layer;
         rd_slot[rd_seq[0]].dest <= rd_req.req.dest;
+        rd_slot[rd_seq[0]].store_step <= rd_req.req.store_step;
         rd_slot[rd_seq[0]].row_words <= words_of(rd_req.req.row_bytes);
         rd_slot[rd_seq[0]].rows <= rd_req.req.rows;
         rd_slot[rd_seq[0]].col <= '0;
         rd_slot[rd_seq[0]].row <= '0;
-        rd_slot[rd_seq[0]].words <= '0;
+        rd_slot[rd_seq[0]].row_start <= '0;
         rd_slot[rd_seq[0]].beats <= beats_of(
             rd_req.req.base, rd_req.req.row_bytes, rd_req.req.rows, rd_req.req.pitch
         );
@@ -794,7 +799,7 @@ module gw_dma_fv
   for (genvar c = 0; c < CLIENTS; c++) begin : g_fill_terms
     assign fill_owned[c] = fill_found[c];
     assign fill_addr_ok[c] = (fill_addr[c] == rd_slot[fill_slot[c]].dest
-        + rd_slot[fill_slot[c]].words);
+        + rd_slot[fill_slot[c]].row_start + STORE_AW'(rd_slot[fill_slot[c]].col));
     assign fill_line_ok[c] = (fill_line_end[c]
         == (rd_slot[fill_slot[c]].col + 1'b1 == rd_slot[fill_slot[c]].row_words));
     assign fill_end_ok[c] = (fill_req_end[c] == (fill_line_end[c]

@@ -6,7 +6,9 @@ or the change was built. Rows 1 to 9 come from the review of the plan before
 design work, and rows 10 to 14 from a second reading of the plan against the
 requirements. Rows 15 and 16 come from the review of the change that lets a
 layer start on the row watermarks of channel slices and concatenated inputs,
-and rows 17 to 21 from the review of the change to the depthwise output path.
+rows 17 to 21 from the review of the change to the depthwise output path, and
+rows 22 to 28 from the review of the change that lets W data go out without
+waiting for AWREADY and reads a tile of a row-interleaved input by rows.
 
 The plan was fixed for every case except where the fix column says otherwise.
 The last column names the test or run for the case. Test names are case files
@@ -244,6 +246,83 @@ the known issues of the README.
        10 and the ``err_*`` cases. ``push_after_abort`` pushes two layers
        after an abort in a write burst and compares their output byte for
        byte.
+   * - 22
+     - A depthwise beat of 16 channels × 4 pixels makes 64 outputs, so a
+       56×56×64 layer is 3,136 array cycles against 12,544 cycles of input at
+       16 bytes per cycle, and no fetch order can keep the array more than 25%
+       busy.
+     - none
+     - Not a fault of this design. A depthwise beat here is one pixel of 16
+       channels (section "Compute modes"), so the layer is 12,544 beats and
+       its ceiling is the port rate.
+     - ``perf_dw_56x56_interleaved_input`` (``make perf``), 12,544 busy
+       cycles.
+   * - 23
+     - With W allowed ahead of its AW handshake, a lone reset of the block
+       after a whole W burst has been taken but before its AW leaves a W burst
+       in the subordinate with no address, and the next AW after reset pairs
+       with it.
+     - high
+     - Not changed. The AXI fabric is reset with the block (row 4 and the
+       interface specification, section "Reset"), and a lone block reset must
+       follow an abort that has drained, which leaves no burst open.
+     - ``interleaved_in_reset``, ``chain_reset_mid`` and the other
+       ``reset_at`` cases, in which the memory model is reset with the block,
+       and ``dir_abort_write``.
+   * - 24
+     - A 1×1 stride-2 layer read by rows must skip every other input row. A
+       row-wise walk that stepped rows by the row pitch would read odd rows
+       into the lines that compute takes for even ones.
+     - medium
+     - The walker steps a row-wise run by the line pitch, which is the
+       doubled row pitch for a 1×1 stride-2 layer, as a run by channel does.
+     - ``interleaved_in_conv1x1_stride2`` and the gw_seq unit tests, which
+       check every activation request's base, pitch and store step.
+   * - 25
+     - A row-interleaved input of width 1 holds 16 lines in one beat, and
+       their words are ``chan_stride`` apart in the store, so a fill that made
+       one store write per beat would lose 15 of them, and the writes could
+       crowd one bank.
+     - medium
+     - The realigner already emits one store word per cycle and takes as many
+       cycles as a beat has line pieces. A fill write takes its bank outright.
+       At most 14 of the 16 fill words of a row with ``LW = 1`` fall in one
+       bank (architecture, section "Activation lines"). The cost on narrow
+       maps is not measured.
+     - ``interleaved_in_width1_c400``, ``interleaved_in_dw_w37_offset`` and
+       ``make unit-dma`` (``test_store_step``).
+   * - 26
+     - A squash in the cycle in which a write burst is decided could raise
+       AWVALID without pushing its W plan entry, or the reverse, so the burst
+       never completes and the abort never drains.
+     - low
+     - Not changed. One decision term drives the AW register, the W plan push
+       and the outstanding count, and a burst squashed in its decision cycle
+       is dropped from all three.
+     - ``abort_write_burst``, ``abort_write_burst_late``, ``dir_abort_write``
+       seeds 1 to 10, and ``make unit-dma`` (``test_aw_waits_for_w``, which
+       squashes with W bursts ahead of their AW).
+   * - 27
+     - An abort after the first of the two or three bursts of an 896-byte
+       row-wise request leaves the plan silent on the rest of the request and
+       on its readiness milestone.
+     - low
+     - Not changed. A squashed request issues no further burst, R beats of
+       issued bursts are taken and dropped without store writes, and the
+       flush after the drain clears the milestones.
+     - ``interleaved_in_abort`` and ``interleaved_in_read_slverr``.
+   * - 28
+     - A consumer tile whose channels come from several producer groups falls
+       back to a request per channel, which brings back the short reads of a
+       row-interleaved input for such a chained layer.
+     - low
+     - Not changed. A tile is read by rows when one producer and one of its
+       groups cover its channels, which holds for every depthwise tile (16
+       channels) of a chained depthwise layer. A 3×3 or 1×1 tile that spans
+       producer groups is read by channel and is correct but slower. Listed
+       in the known issues.
+     - ``interleaved_in_chain_3x3_dw``, ``interleaved_in_concat_overwrite``
+       (the fallback) and ``interleaved_in_chain_1x1_dw``. No perf case.
 
 Nonlinear unit
 --------------

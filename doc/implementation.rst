@@ -11,6 +11,39 @@ and the nonlinear unit at its own parameters. The netlists of ``make
 synth-reduced`` and ``make synth-nlu`` are also simulated at gate level in
 Icarus. None of these targets is part of CI.
 
+Constraints
+-----------
+
+``syn/constraints.sdc`` is the one SDC of synthesis and of every layout unit.
+The clock ``clk`` has a period of 2,083 ps. Every other port is timed against
+it with a budget on the far side, which is what an integrator must provide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Ports
+     - Delay (ps)
+     - Meaning
+   * - Inputs, maximum
+     - 416.6
+     - The driver's clock-to-output and wire take at most a fifth of the
+       period.
+   * - Inputs, minimum
+     - 20
+     - The driver holds its data for 20 ps after the clock edge.
+   * - Outputs, maximum
+     - 416.6
+     - The receiver's wire and setup take at most a fifth of the period.
+   * - Outputs, minimum
+     - −20
+     - The block holds every output for 20 ps after the clock edge, which is
+       the hold budget that its own inputs assume of their drivers.
+
+The input delays are taken from the clock pin of one of the unit's registers,
+as described under "Corners and input delays", and the output delays from the
+ideal clock.
+
 Synthesis
 ---------
 
@@ -168,13 +201,23 @@ Timing before placement
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``syn/timing.tcl`` times the netlist with OpenSTA at 2,083 ps with the
-slow-corner (WC) libraries and ``syn/constraints.sdc``. Paths from ``rst_n``
-are left out, because synthesis leaves the reset net unbuffered, and are left
-to the layout flow. The netlist is timed twice. The first analysis takes it as
-synthesized. The second times every other net of more than 16 loads as a
-buffer tree of four loads per buffer, with a 10 fF load on its driver and
-50 ps per tree level. The script also counts cells, area and macros, and
-reports the worst path to each of the 40 worst endpoints.
+slow-corner (WC) libraries and ``syn/constraints.sdc``. The netlist is timed
+twice. The first analysis takes it as synthesized. The second times every net
+of more than 16 loads as a buffer tree of four loads per buffer, with a 10 fF
+load on its driver and 50 ps per tree level. The script also counts cells,
+area and macros, and reports the worst path to each of the 40 worst endpoints.
+
+The reset port is driven by a BUFx24 cell in the analysis, and its net is
+timed as a buffer tree like any other net of high fanout, so every path from
+``rst_n`` is timed: to the data pins of the flops through the synchronous
+reset, and to ``pready``, ``arvalid``, ``rready``, ``awvalid``, ``wvalid`` and
+``bready`` through the gating that holds them low in reset. The script reports
+the worst path from ``rst_n`` to an output separately, and
+``syn/timing_summary.py`` fails when there is none or its slack is negative.
+The buffer tree is an estimate. No layout contains the reset net of a whole
+block, because the layout is made unit by unit and a unit times ``rst_n`` as an
+ideal input port, so the distribution of the reset net is not laid out or
+timed after placement by any run.
 
 ``syn/timing_summary.py`` prints these figures and fails when a section of the
 report is missing or the slack is negative. In the ``make synth`` run on

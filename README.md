@@ -170,15 +170,15 @@ AXI handshake stalled with probability 0.1):
 
 | Measure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Cycles per beat of the busier channel, 56×56×64, SIGMOID and TANH at 8-bit and 16-bit output, both layouts | ≤ 1.25 | 1.129 to 1.173 | `make nlu-perf` (`nlu_perf_sigmoid*`, `nlu_perf_tanh*`) |
-| The same, every other softmax case (SOFTMAX_C at both widths and SOFTMAX_S at 8-bit output in both layouts, SOFTMAX_S at 16-bit output planar) | ≤ 1.25 | 1.129 to 1.186 | `make nlu-perf` (`nlu_perf_softmax_*`) |
-| The same, SOFTMAX_S at 16-bit output, row-interleaved | ≤ 1.25 | 1.240 to 1.252 with the input base at a byte offset (47,506 to 47,946 cycles for 38,304 read beats), 1.257 to 1.264 with a 16-byte-aligned input base (47,306 to 47,556 cycles for 37,632 read beats) (missed, see the known issues) | `make nlu-perf` (`nlu_perf_softmax_s16_rows`) |
+| Cycles per beat of the busier channel, 56×56×64, SIGMOID and TANH at 8-bit and 16-bit output, both layouts | ≤ 1.25 | 1.132 to 1.173 | `make nlu-perf` (`nlu_perf_sigmoid*`, `nlu_perf_tanh*`) |
+| The same, every other softmax case (SOFTMAX_C at both widths and SOFTMAX_S at 8-bit output in both layouts, SOFTMAX_S at 16-bit output planar) | ≤ 1.25 | 1.129 to 1.184 | `make nlu-perf` (`nlu_perf_softmax_*`) |
+| The same, SOFTMAX_S at 16-bit output, row-interleaved | ≤ 1.25 | 1.250 on the case's own seed (47,870 cycles for 38,304 read beats), 1.241 to 1.253 with the input base at a byte offset (47,528 to 47,979 cycles for 38,304 read beats), 1.258 to 1.268 with a 16-byte-aligned input base (47,350 to 47,716 cycles for 37,632 read beats), 21 of 112 draws above 1.25 (missed, see the known issues) | `make nlu-perf` (`nlu_perf_softmax_s16_rows`) |
 | Idle cycles of the busier channel between back-to-back independent descriptors, beyond the first table fill | ≤ 64 | 0 to 3 | `make nlu-perf` (`nlu_perf_back_to_back_*`) |
 | The same, a 1×1×1 descriptor between two 56×56×64 ones | ≤ 64 | 0 in both layouts | `make nlu-perf` (`nlu_perf_short_between_*`) |
 | The same, two 1×1×1 descriptors between two 56×56×64 ones | ≤ 64 | 0 in both layouts | `make nlu-perf` (`nlu_perf_two_short_between_*`) |
-| The same, three 1×1×1 descriptors between two 56×56×64 ones | ≤ 64 | 0 to 1 up to the fifth descriptor, then 518 to 792 before it, and up to 1,230 with every read and write-response latency at 300 cycles (missed, see the known issues) | `make nlu-perf` (`nlu_perf_three_short_between_*`) |
+| The same, three 1×1×1 descriptors between two 56×56×64 ones | ≤ 64 | 0 to 1 up to the fifth descriptor, then 453 to 792 before it, and up to 1,230 with every read and write-response latency at 300 cycles (missed, see the known issues) | `make nlu-perf` (`nlu_perf_three_short_between_*`) |
 | Gap of a descriptor that reads the previous one's output | reported | 645 cycles | `make nlu-perf` (`nlu_perf_dependent`) |
-| Cycles per read beat, softmax at 16-bit output, 1,025 input bytes a plane (41×25×64) or a row-interleaved row (41×64×25) against exactly 1 KiB (32×32×64, 32×64×32) | reported | SOFTMAX_S planar 1.299 against 1.211, row-interleaved 1.557 against 1.338, SOFTMAX_C planar 1.440 against 1.370, row-interleaved 1.403 against 1.229 | `make nlu-test` (`softmax16_plane_1025`) |
+| Cycles per read beat, softmax at 16-bit output, 1,025 input bytes a plane (41×25×64) or a row-interleaved row (41×64×25) against exactly 1 KiB (32×32×64, 32×64×32) | reported | SOFTMAX_S planar 1.299 against 1.211, row-interleaved 1.567 against 1.340, SOFTMAX_C planar 1.456 against 1.380, row-interleaved 1.382 against 1.223 | `make nlu-test` (`softmax16_plane_1025`) |
 | Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
 | Outputs of every case within 1/2 + ε of the exact value | all | all | `make nlu-test` (checked when each case is generated) |
 | Constrained-random runs outside CI, seeds 2001 to 2150 | all pass | 150 passed, 2,589 descriptors accepted and 96 pushes refused, no draw left unsolved | `make nlu-soak NLU_SOAK_SEEDS=150 NLU_SOAK_BASE=2001` |
@@ -200,7 +200,10 @@ the same bursts on equal seeds. Its figure at latency 300 is over seeds 301
 to 306 of the planar case with
 `+rd_min=300 +rd_max=300 +wr_min=300 +wr_max=300`. Seeds other than the
 case's own were run on the testbench that `make nlu-perf` builds, with the
-case's plusargs and `+seed=N`.
+case's plusargs and `+seed=N`. The rate and gap rows are from
+`make nlu-perf` on commit 300eb5f (28 passed, 2 known failures), and the row
+of 1,025-byte planes from `softmax16_plane_1025` alone on the same commit,
+run through `dv/nlu/tb/run_nlu.py` as `make nlu-test` runs it.
 
 The `make synth-nlu` rows are from commit a67881d, the current RTL of the
 block, and the gate-level rows from its netlist with the current testbenches.
@@ -224,8 +227,7 @@ the last `bash .ci/run`.
 
 The change to four table sets was checked with `make lint`, `make elab`,
 every `unit-nlu-*` target, `make nlu-test` (113 cases passed) and
-`make nlu-perf` (27 passed, 3 known failures), whose rate and gap rows above
-other than the two missed ones are from that run. Of the block's mutant
+`make nlu-perf` (27 passed, 3 known failures). Of the block's mutant
 table, the rows of the sequencer, evaluator and reduce units (N06 to N15,
 N21 to N25) were run again with
 `dv/mutants/mutants.py --block nlu run --units seq,eval,reduce`, which
@@ -245,10 +247,11 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Measure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Array utilization, 3×3 stride 1, 56×56, 64 → 64 | ≥ 90% | 96.3% | `make perf` (`perf_conv3x3_56x56`) |
-| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 75.1% to 76.4% | `make perf` (`perf_dw_56x56`) |
-| Array utilization, the same layer with input and output bases at byte offsets | ≥ 80% | 73.3% to 74.1% | `dv/run_tests.py --perf` (`perf_dw_56x56` with `"offset": "random"` on input and output) |
-| Array utilization, the same layer into a row-interleaved output | ≥ 80% | 78.8% to 80.5% | `make perf` (`perf_dw_56x56_interleaved`) |
-| Array utilization, the depthwise layer with every read latency at 300 cycles | ≥ 80%, applied at the top of the latency range | 74.0% to 75.3% | `make perf` (`perf_dw_56x56_rd300`) |
+| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 75.3% to 76.4% | `make perf` (`perf_dw_56x56`) |
+| Array utilization, the same layer with input and output bases at byte offsets | ≥ 80% | 73.1% to 73.9% | `dv/run_tests.py --perf` (`perf_dw_56x56` with `"offset": "random"` on input and output) |
+| Array utilization, the same layer into a row-interleaved output | ≥ 80% | 78.9% to 80.3% | `make perf` (`perf_dw_56x56_interleaved`) |
+| Array utilization, the same layer from a dense row-interleaved input | ≥ 80% | 76.4% to 77.8% | `make perf` (`perf_dw_56x56_interleaved_input`) |
+| Array utilization, the depthwise layer with every read latency at 300 cycles | ≥ 80%, applied at the top of the latency range | 74.0% to 75.0% | `make perf` (`perf_dw_56x56_rd300`) |
 | Gap, two independent 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_back_to_back`) |
 | Gap, chained 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_chain_56x56`) |
 | Gap, two depthwise 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_dw_back_to_back`) |
@@ -270,7 +273,8 @@ The depthwise rows are for dense tensors with 16-byte-aligned bases, except
 where a row names byte offsets. Each range is over the case's own seed and
 seeds 301 to 311, run as copies of the case that differ only in `seed`
 through `dv/run_tests.py --perf --cases`, the command of `make perf`. The
-byte-offset row is over seeds 81 and 301 to 305.
+byte-offset row is over seeds 81 and 301 to 305. The utilization and gap
+rows are from commit 300eb5f.
 
 The RTL output of every accuracy layer is compared byte for byte with the
 reference model by the testbench, and the model's output is compared with
@@ -317,28 +321,32 @@ yet built, or a weakness found by review. Failing cases are also listed in
   buffering of high-fanout nets, so it is not a sign-off figure
   (`doc/implementation.rst`, section "Synthesis").
 - Depthwise 3×3 56×56 with 64 channels on dense tensors with 16-byte-aligned
-  bases keeps the array 75.1% to 76.4% busy in planar output
-  (`perf_dw_56x56`) and 78.8% to 80.5% into a row-interleaved output
-  (`perf_dw_56x56_interleaved`, 3 of 12 latency draws at 80% or more),
-  against the 80% target, and 74.0% to 75.3% with every read latency at 300
-  cycles (`perf_dw_56x56_rd300`, a measurement listed with them), over 12
-  latency draws each from `make perf`. With the input and output bases at
-  byte offsets the planar figure is 73.3% to 74.1%. The read channel runs
-  close to the rate that the handshake stalls allow, and most idle cycles
-  fall at the start of the layer, in waits for output buffer space and after
-  the last read. The target has been attempted seven times, so these are the
-  best figures that keep every other target (`doc/architecture.rst`,
-  section "Depthwise throughput").
+  bases keeps the array 75.3% to 76.4% busy in planar output
+  (`perf_dw_56x56`), 78.9% to 80.3% into a row-interleaved output
+  (`perf_dw_56x56_interleaved`, 3 of 12 latency draws at 80% or more) and
+  76.4% to 77.8% from a row-interleaved input
+  (`perf_dw_56x56_interleaved_input`), against the 80% target, and 74.0% to
+  75.0% with every read latency at 300 cycles (`perf_dw_56x56_rd300`, a
+  measurement listed with them), over 12 latency draws each from
+  `make perf`. With the input and output bases at byte offsets the planar
+  figure is 73.1% to 73.9%. The read channel runs close to the rate that the
+  handshake stalls allow, and most idle cycles fall at the start of the
+  layer, in waits for output buffer space and after the last read. The
+  target has been attempted seven times, so these are the best figures that
+  keep every other target (`doc/architecture.rst`, section "Depthwise
+  throughput").
 - The nonlinear unit's SOFTMAX_S at 16-bit output on a dense 56×56×64
-  row-interleaved tensor takes 1.240 to 1.252 cycles per read beat from the
-  first AR to the last B with the input base at a byte offset (47,506 to
-  47,946 cycles for 38,304 read beats), and 1.257 to 1.264 with a
-  16-byte-aligned input base (47,306 to 47,556 cycles for 37,632 read beats),
+  row-interleaved tensor takes 1.241 to 1.253 cycles per read beat from the
+  first AR to the last B with the input base at a byte offset (47,528 to
+  47,979 cycles for 38,304 read beats), and 1.258 to 1.268 with a
+  16-byte-aligned input base (47,350 to 47,716 cycles for 37,632 read beats),
   against 1.25 (`nlu_perf_softmax_s16_rows`, `make nlu-perf`, 112 latency
-  draws). The last group's OUT pass has no SUM pass beside it and runs at the
-  write channel's rate. The target has been attempted twice, so these are
-  the best figures that keep every other target
-  (`doc/nlu/architecture.rst`, section "Sequencer").
+  draws, 21 of them above 1.25). The case itself passes at 1.250 on its own
+  seed (47,870 cycles), so it is not listed in `dv/known_failures.txt`. The
+  last group's OUT pass has no SUM pass beside it and runs at the write
+  channel's rate. The target has been attempted twice, so these are the best
+  figures that keep every other target (`doc/nlu/architecture.rst`, section
+  "Sequencer").
 - The nonlinear unit's layout is incomplete. Twelve of its 15 layout units
   are laid out and pass (`make pnr-unit`), one of them (gw_nlu_seq_progress)
   on RTL before the four table sets, and gw_nlu_out_buf_flat fails (see
@@ -377,7 +385,7 @@ yet built, or a weakness found by review. Failing cases are also listed in
   induction of the equivalence scripts does not reach, and no PDR proof was
   tried.
 - Review finding N21: three 1×1×1 SIGMOID descriptors between two 56×56×64
-  SIGMOID ones leave the read channel idle for 518 to 792 cycles before the
+  SIGMOID ones leave the read channel idle for 453 to 792 cycles before the
   fifth descriptor in either layout, and up to 1,230 with every read and
   write-response latency at 300 cycles, against the specification's 64
   (`nlu_perf_three_short_between_planar` and `_rows`, `make nlu-perf`, known
@@ -393,7 +401,7 @@ yet built, or a weakness found by review. Failing cases are also listed in
   bytes, so a plane of just over 1 KiB takes two OUT commands per channel and
   more output slots than intended. This costs throughput only. In
   `softmax16_plane_1025` (`make nlu-test`) every output is correct, and
-  a read beat takes 5% to 16% more cycles on planes and rows of 1,025 input
+  a read beat takes 6% to 17% more cycles on planes and rows of 1,025 input
   bytes than on exactly 1 KiB (see the measured results).
 - The nonlinear unit's testbench declares every covergroup of the test
   plan's "Cover points" section, and `make nlu-coverage` hits all 173 bins.

@@ -674,9 +674,9 @@ others are from the case's own seed.
      - Read latency 300 (``perf_dw_56x56_rd300``)
      - Other effects
    * - As built
-     - 75.1% to 76.4%
-     - 78.8% to 80.5%
-     - 74.0% to 75.3%
+     - 75.3% to 76.4%
+     - 78.9% to 80.3%
+     - 74.0% to 75.0%
      -
    * - The last group of a layer written in slots of 8 rows rather than 14
        (28-beat write bursts)
@@ -703,15 +703,15 @@ others are from the case's own seed.
 
 The read channel is no longer short of reads in flight. A trace of
 ``perf_dw_56x56`` (``+perf_trace``) shows R moving its 12,680 beats between
-about cycle 300 and cycle 14,690, 0.88 beats per cycle against the 0.9 that
-the handshake stalls allow. The other idle cycles (3,871 in all) are at the
+about cycle 300 and cycle 14,770, 0.88 beats per cycle against the 0.9 that
+the handshake stalls allow. The other idle cycles (4,009 in all) are at the
 ends and on the write side. The array is busy for 56 of the first 1,024
 cycles, while the planner runs (194 cycles) and the first runs arrive. It
-waits 766 cycles for output buffer space, because W moves at about the
+waits 486 cycles for output buffer space, because W moves at about the
 array's rate and a bank holds only two slots of 14 rows. After the last read
-it computes the last run set (about 560 cycles) and then, in planar output,
-waits 1,160 cycles for the last slot to drain (511 in row-interleaved output).
-Up to the last beat the array is 82.2% busy.
+it computes the last run set (about 540 cycles) and then, in planar output,
+waits 1,241 cycles for the last slot to drain (511 in row-interleaved output).
+Up to the last beat the array is 81.9% busy.
 
 A dense row-interleaved input (channel pitch 56, row pitch 3,584) holds the 16
 channels of a group side by side in every input row, so the fetch walker reads
@@ -724,11 +724,11 @@ arrives rather than each run, so compute follows the reads row by row. Sixteen
 such rows in flight still carry more than 270 beats, so the sixteen-entry
 milestone queue never holds the reads back.
 
-``make perf`` (``perf_dw_56x56_interleaved_input``) gives 76.5%, 76.8% and
-77.2% on seeds 85, 86 and 87, with ``REC_BUSY`` 12,544 and ``REC_ACTIVE``
-16,403, 16,339 and 16,245. The layer then ends up where it does with a planar
-input, bound by output buffer space and the drain of the last slot rather than
-by its reads.
+``make perf`` (``perf_dw_56x56_interleaved_input``) gives 76.4% to 77.8% over
+12 latency draws (its own seed and seeds 301 to 311), with ``REC_BUSY``
+12,544 and ``REC_ACTIVE`` 16,127 to 16,416. The layer then ends up where it
+does with a planar input, bound by output buffer space and the drain of the
+last slot rather than by its reads.
 
 Narrow 1×1 layers
 ~~~~~~~~~~~~~~~~~

@@ -415,9 +415,10 @@ the review of the plan for more table sets. Their tests are case files in
      - high
      - Partly fixed. A group's OUT commands are now issued between the next
        group's SUM commands, which brings the figure to 1.250. The last
-       group's OUT pass still runs alone, so the goal is missed by 14 cycles.
-       Listed in the known issues.
-     - ``nlu_perf_softmax_s16_rows`` (``make nlu-perf``), a known failure.
+       group's OUT pass still runs alone, so 21 of 112 latency draws miss
+       the goal. Listed in the known issues.
+     - ``nlu_perf_softmax_s16_rows`` (``make nlu-perf``), which passes on
+       its own seed.
    * - N8
      - An error while all 16 output slots are reserved, then new pushes: the
        slots and table sets of squashed commands would stay taken and the
@@ -513,18 +514,20 @@ the review of the plan for more table sets. Their tests are case files in
        last group's OUT pass still runs alone at the write channel's rate, so
        the budget gives about 1.251 cycles per read beat.
      - high
-     - Not fixed. Measured 1.250, 14 cycles over. A short last group (16,
-       16, 16, 8, 8 channels) gave 1.318 and groups of 8 or 32 channels were
-       worse, because shorter commands slow the reads. Listed in the known
-       issues.
-     - ``nlu_perf_softmax_s16_rows`` (``make nlu-perf``), a known failure.
+     - Not fixed. Measured 1.250 on the case's own seed, 10 cycles under
+       the limit, and 1.241 to 1.268 over 112 latency draws. A short last
+       group (16, 16, 16, 8, 8 channels) gave 1.318 and groups of 8 or 32
+       channels were worse, because shorter commands slow the reads. Listed
+       in the known issues.
+     - ``nlu_perf_softmax_s16_rows`` (``make nlu-perf``), which passes on
+       its own seed.
    * - N17
      - The change's group sizing text, read literally, would cut planar
        SOFTMAX_C bands at 16-bit output to two rows, whose short reads cannot
        keep 16 reads in flight.
      - medium
      - Documentation fixed. Planar SOFTMAX_C bands keep their full size.
-     - ``nlu_perf_softmax_c16_planar`` (``make nlu-perf``), 1.186.
+     - ``nlu_perf_softmax_c16_planar`` (``make nlu-perf``), 1.184.
    * - N18
      - The pass-order text still said that the next MAX pass gives a group's
        reciprocals time to finish, which no longer holds when a group is
@@ -570,7 +573,7 @@ the review of the plan for more table sets. Their tests are case files in
      - ``nlu_perf_two_short_between_planar`` and ``_rows`` (``make
        nlu-perf``), 0 idle read cycles, and
        ``nlu_perf_three_short_between_planar`` and ``_rows``, known failures
-       at 518 and 725 idle read cycles before the fifth descriptor.
+       at 518 and 632 idle read cycles before the fifth descriptor.
    * - N22
      - The planned checker properties fire falsely around a squash. A beat
        that has passed the hold stage still reads its table set after its

@@ -517,16 +517,17 @@ performance figure at 16-bit output, against the specification's 1.25.
      - Cycles per read beat
    * - SOFTMAX_C
      - Planar
-     - 1.186
+     - 1.184
    * - SOFTMAX_C
      - Row-interleaved
-     - 1.181
+     - 1.178
    * - SOFTMAX_S
      - Planar
-     - 1.136
+     - 1.137
    * - SOFTMAX_S
      - Row-interleaved
-     - 1.250 (missed by 14 cycles)
+     - 1.250 on the case's own seed, 1.241 to 1.268 over 112 latency draws,
+       21 of them above 1.25
 
 SOFTMAX_S at 16-bit output on the row-interleaved tensor took 1.520 cycles
 per read beat before two changes. The first, 16 output slots and channel
@@ -534,7 +535,7 @@ groups of one full OUT command, took it to 1.388. The second issues a group's
 OUT commands between the next group's SUM commands, which brought it to 1.250
 and SOFTMAX_C at 16-bit output on a planar tensor from 1.238 to 1.186. The
 last group's OUT pass has no SUM pass beside it and runs at the write
-channel's rate, so writes go on for 1,805 cycles after the last read beat.
+channel's rate, so writes go on for 1,701 cycles after the last read beat.
 These group sizes were also tried on the row-interleaved SOFTMAX_S case and
 not kept, because shorter groups shorten the read commands and the read
 channel then idles longer.

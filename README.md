@@ -485,3 +485,25 @@ yet built, or a weakness found by review. Failing cases are also listed in
   to fill both outstanding limits, but it still needs the design to have 16
   reads and 8 writes outstanding at once, which the specification allows and
   does not require, and it fails with a message when they are not.
+- A tile of a row-interleaved input is read one input row at a time only when
+  one producer layer and one of its output groups cover its channels. A 3×3
+  or 1×1 tile whose channels come from several producer groups is read by
+  channel, with the short reads that keep a row-interleaved input
+  latency-bound. Such chains are correct (`interleaved_in_chain_3x3_dw`,
+  `interleaved_in_concat_overwrite`) but no perf case measures them (review
+  row 28).
+- A row-wise fill of a narrow row-interleaved input writes its lines
+  `chan_stride` words apart, so up to 14 of the 16 fill words of a row with
+  one-word lines fall in one bank. What that costs the line readers on narrow
+  maps is not measured (review row 25).
+- The rule that W runs at most one burst ahead of the AW handshakes is proved
+  only to the 14 steps of the `write` and `write_squash` tasks of
+  `make formal`, and checked by the bound checker and in simulation. An
+  unbounded PDR run on it had not finished after about 20 minutes. The
+  memory model raises AWREADY from a register, so an AW taken in the very
+  cycle in which WVALID first rises is not exercised.
+- About 5% of the random layers of seeds 1 to 64 read a row-interleaved input
+  whose channel pitch equals its width, and only 15 of them read an earlier
+  layer's output. A heavier weight for that layout made seed 63 unsolvable
+  within its work limit, so the weights were left as they are and the
+  row-wise reads are covered by the `interleaved_in_*` cases.

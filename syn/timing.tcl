@@ -54,13 +54,16 @@ foreach line [split $fanout_report "\n"] {
     continue
   }
   set driver [get_pins -quiet $pin_name]
-  if {$driver eq ""} {
+  if {$driver ne ""} {
+    set net [get_nets -of_objects $driver]
+  } else {
+    # a port's net carries the port's name
     set driver [get_ports -quiet $pin_name]
+    if {$driver eq ""} {
+      continue
+    }
+    set net [get_nets $pin_name]
   }
-  if {$driver eq ""} {
-    continue
-  }
-  set net [get_nets -of_objects $driver]
   set levels [expr {int(ceil(log($fanout / double($fanout_max)) / log(4.0)))}]
   set_load -subtract_pin_load $tree_root_cap $net
   set_assigned_delay -net -from $driver -to [sta::net_load_pins $net] \
@@ -84,5 +87,5 @@ report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 \
 set report [open $::env(TIMING_REPORT) a]
 puts $report "section reset outputs"
 close $report
-report_checks -from [get_ports rst_n] -to [all_outputs] -path_delay max -digits 1 \
+report_checks -from [get_ports rst_n] -to [all_outputs] -path_delay max -fields {fanout} -digits 1 \
   >> $::env(TIMING_REPORT)

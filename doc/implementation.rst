@@ -85,6 +85,13 @@ a machine shared with other jobs.
      - 504.1
      - 1 hour 49 minutes in Yosys, 2.5 GB
    * - ``make synth-nlu``
+     - 2b44836
+     - 468,118
+     - 128,241
+     - 192
+     - 536.9 (254.8 with high-fanout nets unbuffered)
+     - 39 minutes in Yosys, 1.2 GB
+   * - ``make synth-nlu``
      - a67881d
      - 466,606
      - 127,992
@@ -152,6 +159,17 @@ that the later cursor resets touch.
      - 36
      - hazard index of gw_seq_hazard, state of gw_seq_plan
    * - ``make synth-nlu``
+     - 2b44836
+     - 536.9
+     - 38
+     - rows per command of the sequencer's pass cursor, OUT lead of
+       gw_nlu_seq_walk
+   * - ``make synth-nlu``
+     - 2b44836
+     - 928.9
+     - 4
+     - ``rst_n``, ``pslverr`` (the worst path from ``rst_n`` to an output)
+   * - ``make synth-nlu``
      - a67881d
      - 506.6
      - 39
@@ -170,8 +188,10 @@ that the later cursor resets touch.
      - rows per command of the sequencer's pass cursor, OUT lead of
        gw_nlu_seq_walk
 
-The netlist of a67881d is of the current RTL of the nonlinear unit. The others
-are not of the current RTL.
+The netlist of 2b44836 is of the current RTL of the nonlinear unit, and was
+timed with the current ``syn/timing.tcl``, which times the paths from
+``rst_n``. The others are not of the current RTL, and were timed with paths
+from ``rst_n`` cut.
 
 * The engine RTL of f77660a has every change below except the resets of the
   walk, band, fetch and range registers of gw_seq that followed it. Its worst
@@ -787,6 +807,20 @@ Nonlinear unit
      - Check
      - Result
      - Target
+   * - 2b44836
+     - Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB
+       and served over AXI from a memory image, every flop starting at zero,
+       records and all 174 output bytes compared with the model
+     - passed (1,407 cycles, 4 minutes 8 seconds)
+     - ``make nlu-gate-test``
+   * - 2b44836
+     - Reset from X, then an ``ID`` read
+     - passed (2 minutes 37 seconds)
+     - ``make nlu-gate-reset``
+   * - 2b44836
+     - The four descriptors started from X
+     - passed (1,407 cycles, all 174 bytes, 5 minutes 32 seconds)
+     - ``make nlu-gate-test-x``
    * - a67881d
      - Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB
        and served over AXI from a memory image, every flop starting at zero,

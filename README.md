@@ -185,8 +185,8 @@ AXI handshake stalled with probability 0.1):
 | RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,250 of 3,266), 99.3% branches (878 of 884), 173 of 173 bins, every covergroup of the test plan declared, 118 cases passed | `make nlu-coverage` |
 | In-order completion, and the causes of the records of error and abort drains | proof | bounded proofs, 24 steps for the order and 22 steps for the drains | `make formal` (`formal/nlu`) |
 | Mutants of the block's own table | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (11 minutes in `make ci`) | `make nlu-mutants` |
-| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 506.6 ps (39 cells, from the rows per command of the sequencer's pass cursor to the OUT lead of gw_nlu_seq_walk), 254.8 ps with high-fanout nets unbuffered | `make synth-nlu` |
-| Netlist: cells, area, RAM and register-file macros | none | 466,606 cells, 127,992 µm², 192 macros | `make synth-nlu` |
+| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 536.9 ps (38 cells, from the rows per command of the sequencer's pass cursor to the OUT lead of gw_nlu_seq_walk), 254.8 ps with high-fanout nets unbuffered, 928.9 ps from `rst_n` to an output (`pslverr`) | `make synth-nlu` |
+| Netlist: cells, area, RAM and register-file macros | none | 468,118 cells, 128,241 µm², 192 macros | `make synth-nlu` |
 | Layout units that pass | all 15 | 12 pass, gw_nlu_out_buf_flat fails hold repair in CTS after two attempts, gw_nlu_csr_flat and gw_nlu_table_flat have no figure (see the known issues) | `make pnr-unit` |
 | Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB and served over AXI from a memory image, every flop starting at zero, records and all 174 output bytes compared with the model | pass | passed (1,407 cycles) | `make nlu-gate-test` |
 | The netlist from X with the platform's cell models, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | pass | passed | `make nlu-gate-reset` |
@@ -205,11 +205,10 @@ case's plusargs and `+seed=N`. The rate and gap rows are from
 of 1,025-byte planes from `softmax16_plane_1025` alone on the same commit,
 run through `dv/nlu/tb/run_nlu.py` as `make nlu-test` runs it.
 
-The `make synth-nlu` rows are from commit a67881d, the current RTL of the
-block, and the gate-level rows from its netlist with the current testbenches.
-The case from X failed on the two netlists before it, and passes since the
-walker, cursor, evaluator and sum stream reset their control registers. As
-for the engine, slack before placement is not a sign-off figure.
+The `make synth-nlu` rows are from commit 2b44836, which has the current RTL
+of the block, and the gate-level rows from its netlist with the current
+testbenches. As for the engine, slack before placement is not a sign-off
+figure.
 `doc/implementation.rst` gives the synthesis runs, the layout units with their
 results, and the gate-level runs with the traces of the failures from X.
 

@@ -50,6 +50,9 @@ export DESIGN_NAME = $(GW_UNIT)
 export VERILOG_FILES = $(shell cat $(SYN_BUILD)/files_$(GW_UNIT).txt)
 export GW_DEFINES = $(GW_REDUCED_DEFINES)
 export SYNTH_MEMORY_MAX_BITS = 8192
+ifneq ($($(GW_UNIT)_HOLD_MARGIN),)
+export HOLD_SLACK_MARGIN = $($(GW_UNIT)_HOLD_MARGIN)
+endif
 ifneq ($($(GW_UNIT)_DIE),)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 $($(GW_UNIT)_DIE) $($(GW_UNIT)_DIE)

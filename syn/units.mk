@@ -45,6 +45,12 @@ gw_post_params_flat_DIE = 90
 gw_pe_lane_DIE = 92
 gw_wgt_flat_DIE = 150
 
+# Hold repair margin in picoseconds, where the default of config.mk is not enough. The
+# RAM macros of gw_acc_buf_flat are clocked from a later branch of the tree than the
+# registers that drive their data pins, and 20 ps left one such path 1.4 ps short at BC
+# after routing.
+gw_acc_buf_flat_HOLD_MARGIN = 40
+
 # The W data queue of gw_dma_wr is the library FIFO at the queue's parameters.
 gw_dma_wr_queue_flat_MODULE = gw_fifo
 gw_dma_wr_queue_flat_DIR = dma

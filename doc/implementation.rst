@@ -64,6 +64,13 @@ a machine shared with other jobs.
      - Worst setup slack, WC (ps)
      - Runtime and peak memory
    * - ``make synth``
+     - 2b44836
+     - 1,587,985
+     - 296,583
+     - 44
+     - 498.0
+     - 1 hour 50 minutes in Yosys, 3.6 GB
+   * - ``make synth``
      - f77660a
      - 1,585,037
      - 296,137
@@ -139,6 +146,17 @@ that the later cursor resets touch.
      - Cells
      - From, to
    * - ``make synth``
+     - 2b44836
+     - 498.0
+     - 34
+     - hazard index of gw_seq_hazard, state of gw_seq_plan
+   * - ``make synth``
+     - 2b44836
+     - 934.6
+     - 5
+     - ``rst_n``, ``m_axi_bready`` (the worst path from ``rst_n`` to an
+       output)
+   * - ``make synth``
      - f77660a
      - 498.0
      - 34
@@ -188,15 +206,17 @@ that the later cursor resets touch.
      - rows per command of the sequencer's pass cursor, OUT lead of
        gw_nlu_seq_walk
 
-The netlist of 2b44836 is of the current RTL of the nonlinear unit, and was
-timed with the current ``syn/timing.tcl``, which times the paths from
-``rst_n``. The others are not of the current RTL, and were timed with paths
-from ``rst_n`` cut.
+The netlists of 2b44836 are of the current RTL of both blocks, and were timed
+with the current ``syn/timing.tcl``, which times the paths from ``rst_n``. The
+others are not of the current RTL, and were timed with the paths from
+``rst_n`` cut. In the full-size run the worst path is the same as on f77660a,
+and the netlist has 2,948 cells more.
 
 * The engine RTL of f77660a has every change below except the resets of the
-  walk, band, fetch and range registers of gw_seq that followed it. Its worst
-  path is the one of fba211f with one cell more. The run took 2 hours 44
-  minutes in Yosys.
+  walk, band, fetch and range registers of gw_seq that followed it, the W
+  channel that does not wait for AWREADY and the row-wise reads of
+  gw_seq_act. Its worst path is the one of fba211f with one cell more. The run
+  took 2 hours 44 minutes in Yosys.
 * The RTL of fba211f has the registered reads-done flags, the full read runs
   and the slot sizing fix. It does not have the later resets of control
   registers, the abort fix in gw_seq_track, the channel blocks of narrow 1×1

@@ -261,8 +261,8 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | RTL branch coverage, top-level cases | ≥ 90% | 97.3% (1,250 of 1,285) | `make coverage` |
 | Covergroup bins of the test plan | all declared bins | 122 of 122 | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 498.0 ps on commit f77660a (see `doc/implementation.rst`) | `make synth` |
-| Full-size netlist: cells, area, RAM macros | none | 1,585,037 cells, 296,137 µm², 44 macros on commit f77660a | `make synth` |
+| Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 498.0 ps, and 934.6 ps from `rst_n` to an output (`m_axi_bready`), on commit 2b44836 (see `doc/implementation.rst`) | `make synth` |
+| Full-size netlist: cells, area, RAM macros | none | 1,587,985 cells, 296,583 µm², 44 macros on commit 2b44836 | `make synth` |
 | Reduced netlist: cells, area, RAM macros, worst setup slack before placement | none | 864,742 cells, 141,607 µm², 15 macros, 504.1 ps on commit fd62bf5 (see `doc/implementation.rst`) | `make synth-reduced` |
 | Layout units of the reduced configuration that pass | all 26 | 12 laid out, all passing, the rest not laid out or stopped (see `doc/implementation.rst`) | `make pnr-unit` |
 | Constrained-random runs, seeds 1 to 64 of 24 layers, every `randomize()` call solved | all pass | 64 passed, 1,668 layers drawn with 73 malformed pushes, no draw left unsolved (segment and layer mix in `doc/testbench.rst`, section "Random layers") | `dv/run_tests.py "rand_s*"` |
@@ -314,11 +314,14 @@ yet built, or a weakness found by review. Failing cases are also listed in
   follow the clock at one of its registers, and units laid out before that
   change used a fixed 140 ps for the driving flops' insertion delay
   (`doc/implementation.rst`, section "Corners and input delays").
-- `make synth` was last run on commit f77660a, before the resets that the
-  sequencer's walk, band, fetch and range registers got later. Synthesis
-  slack is measured before placement, with no wires and an estimate for the
-  buffering of high-fanout nets, so it is not a sign-off figure
-  (`doc/implementation.rst`, section "Synthesis").
+- Synthesis slack (`make synth`, `make synth-nlu`) is measured before
+  placement, with no wires and an estimate for the buffering of high-fanout
+  nets, the reset net included, so it is not a sign-off figure. No layout
+  holds the reset net of a whole block, so its distribution is not timed
+  after placement by any run (`doc/implementation.rst`, section "Timing
+  before placement"). The reduced netlist (`make synth-reduced`) and the
+  engine's gate-level runs are from commit fd62bf5 and were not run on the
+  current RTL.
 - Depthwise 3×3 56×56 with 64 channels on dense tensors with 16-byte-aligned
   bases keeps the array 75.3% to 76.4% busy in planar output
   (`perf_dw_56x56`), 78.9% to 80.3% into a row-interleaved output

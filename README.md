@@ -182,7 +182,7 @@ AXI handshake stalled with probability 0.1):
 | Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
 | Outputs of every case within 1/2 + ε of the exact value | all | all | `make nlu-test` (checked when each case is generated) |
 | Constrained-random runs outside CI, seeds 2001 to 2150 | all pass | 150 passed, 2,589 descriptors accepted and 96 pushes refused, no draw left unsolved | `make nlu-soak NLU_SOAK_SEEDS=150 NLU_SOAK_BASE=2001` |
-| RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,250 of 3,266), 99.3% branches (878 of 884), 173 of 173 bins, every covergroup of the test plan declared, 118 cases passed | `make nlu-coverage` |
+| RTL line and branch coverage of `rtl/nlu/`, covergroup bins | ≥ 90%, all bins | 99.5% lines (3,254 of 3,270), 99.3% branches (878 of 884), 173 of 173 bins, every covergroup of the test plan declared, 120 cases passed | `make nlu-coverage` |
 | In-order completion, and the causes of the records of error and abort drains | proof | bounded proofs, 24 steps for the order and 22 steps for the drains | `make formal` (`formal/nlu`) |
 | Mutants of the block's own table | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (11 minutes in `make ci`) | `make nlu-mutants` |
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 536.9 ps (38 cells, from the rows per command of the sequencer's pass cursor to the OUT lead of gw_nlu_seq_walk), 254.8 ps with high-fanout nets unbuffered, 928.9 ps from `rst_n` to an output (`pslverr`) | `make synth-nlu` |
@@ -224,18 +224,10 @@ none of them drew a descriptor that meets both responses. `make nlu-perf` was
 not run on this change, and `make formal` and both mutant tables ran on it in
 the last `bash .ci/run`.
 
-The change to four table sets was checked with `make lint`, `make elab`,
-every `unit-nlu-*` target, `make nlu-test` (113 cases passed) and
-`make nlu-perf` (27 passed, 3 known failures). Of the block's mutant
-table, the rows of the sequencer, evaluator and reduce units (N06 to N15,
-N21 to N25) were run again with
-`dv/mutants/mutants.py --block nlu run --units seq,eval,reduce`, which
-gave 13 killed, 1 proved equivalent and 1 waived. The coverage, formal and
-mutant rows are from the last `bash .ci/run`, on commit dd53c07, which has
-every change above. The four sets add 64
-register-file macros (192 macros and 176 register files in all, about
-17,612 µm² of macro area by the macro sizes in `gw_ram_rf`). The block's
-area in `make synth-nlu` went from 109,811 µm² on a82a0b1 to 127,992 µm².
+The coverage, formal and mutant rows are from the last `bash .ci/run`, on
+commit 4fe5776. The four table sets add 64 register-file macros (192 macros
+and 176 register files in all, about 17,612 µm² of macro area by the macro
+sizes in `gw_ram_rf`).
 
 ## Measured results
 
@@ -257,8 +249,8 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Gap, two 1×1 14×14 layers of eight groups | ≤ 64 cycles | 0 | `make perf` (`perf_param_gap_1x1`) |
 | Gap, reader of a tensor written by two layers | ≤ 64 cycles | 0 | `make perf` (`perf_concat_gap`) |
 | Accuracy, 40 layers against onnxruntime float Conv, within 1 LSB | ≥ 99.5% | 100% (71,960 outputs) | `make accuracy` |
-| RTL line coverage, top-level cases | ≥ 90% | 98.8% (3,357 of 3,397) | `make coverage` |
-| RTL branch coverage, top-level cases | ≥ 90% | 97.3% (1,250 of 1,285) | `make coverage` |
+| RTL line coverage, top-level cases | ≥ 90% | 98.8% (3,431 of 3,474) | `make coverage` |
+| RTL branch coverage, top-level cases | ≥ 90% | 97.5% (1,272 of 1,305) | `make coverage` |
 | Covergroup bins of the test plan | all declared bins | 122 of 122 | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 498.0 ps, and 934.6 ps from `rst_n` to an output (`m_axi_bready`), on commit 2b44836 (see `doc/implementation.rst`) | `make synth` |
@@ -446,12 +438,12 @@ yet built, or a weakness found by review. Failing cases are also listed in
   if the fetch walker merged the requests of a block's channels into one.
   Narrow inputs that are not dense, or read at stride 2, still take one burst
   per row.
-- `bash .ci/run` takes about its aim of 30 minutes. The last run, on commit
-  dd53c07 with an empty home folder, took 30 minutes 28 seconds beside a
-  synthesis of each block. The engine's coverage build and its 288
-  top-level cases (30 minutes) are the longest check, and the nonlinear
-  unit's coverage cases (14 minutes) and both mutant tables (11 and 16
-  minutes) ran beside it.
+- `bash .ci/run` takes somewhat more than its aim of 30 minutes. The last
+  run, on a clean clone of commit 4fe5776 with an empty home folder, took 33
+  minutes 42 seconds beside a full-size synthesis and two layout runs. The
+  engine's coverage build and its 309 top-level cases (34 minutes) are the
+  longest check, and the nonlinear unit's coverage cases (17 minutes) and
+  both mutant tables (14 and 18 minutes) ran beside it.
 - The formal proofs are bounded (11 to 14 steps for the DMA, 20 and 26 for
   completion order) except the 4 KiB rule and the read and write burst counts.
   They reach one whole request of each kind and two queued layers, but not a

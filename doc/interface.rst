@@ -607,11 +607,11 @@ AXI behaviour
 * No burst crosses a 4 KiB boundary.
 * A tensor is read and written in runs of rows, and a run whose rows are
   contiguous (each starting at the byte after the end of the one before) is
-  moved as one byte range, with bursts that run across row ends and a 16-byte
-  word shared by two rows transferred in one beat. When the input's channel
-  pitch equals its width, a run can be one input row of several channels. Beyond these rules, where
-  bursts start and end is left to the block, and software must not depend on
-  it.
+  moved as one byte range, with bursts that run across row ends and a
+  16-byte word shared by two rows transferred in one beat. When the input's
+  channel pitch equals its width, a run can be one input row of several
+  channels. Beyond these rules, where bursts start and end is left to the
+  block, and software must not depend on it.
 * A read may cover bytes outside a tensor within the 16-byte words that hold
   tensor bytes. Writes strobe only output bytes.
 * W bursts are sent in AW order and do not wait for AWREADY. No W beat is

@@ -332,8 +332,8 @@ setup or hold slack at WC or BC. For every port it prints the minimum and
 maximum delay and the worst hold and setup slack through it at both corners.
 
 Hold repair aims 20 ps above zero (``HOLD_SLACK_MARGIN`` in
-``syn/config.mk``). gw_acc_buf_flat failed BC hold by 6.9 ps in its first run
-and passed in its second, after this margin was set.
+``syn/config.mk``), and a unit can set a margin of its own in
+``syn/units.mk`` (``<unit>_HOLD_MARGIN``).
 
 Engine layout units
 ~~~~~~~~~~~~~~~~~~~
@@ -374,6 +374,140 @@ gw_dma_wr_queue_flat. The rest of the own logic of gw_dma_wr (its job, range,
 command and burst queues) has no flat boundary of its own, and gw_top only
 wires the units together.
 
+Every unit in the table below was laid out on its current RTL with the
+current ``syn/constraints.sdc``, whose minimum output delay is −20 ps. Each
+has every net routed and no router DRC violation, and none has negative setup
+or hold slack at WC or BC at 2,083 ps. The worst output hold column is the
+smallest hold slack through any output port at either corner. The units were
+laid out two to four at a time on one machine beside the synthesis runs and
+the test suites.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 14 12 10 8 8 18
+
+   * - Unit
+     - Cells after synthesis
+     - Die edge (µm)
+     - Setup WNS WC / BC (ps)
+     - Hold WNS WC / BC (ps)
+     - Worst output hold (ps)
+     - Runtime (min)
+     - Peak memory (GB)
+     - Target
+   * - gw_dma_wr_beats
+     - 598
+     - 16.1
+     - 855.5 / 1,093.6
+     - 54.6 / 35.3
+     - 74.5
+     - 3.6
+     - 1.49
+     - ``make pnr-unit``
+   * - gw_dma_wr_range
+     - 1,587
+     - 24.3
+     - 889.0 / 1,305.3
+     - 54.5 / 36.1
+     - 87.9
+     - 5.1
+     - 1.91
+     - ``make pnr-unit``
+   * - gw_act_buf_issue
+     - 3,044
+     - 45.0
+     - 536.9 / 923.3
+     - 48.5 / 30.5
+     - 103.2
+     - 27.8
+     - 2.95
+     - ``make pnr-unit``
+   * - gw_dma_wr_resp
+     - 3,986
+     - 39.5
+     - 585.3 / 948.4
+     - 55.7 / 35.7
+     - 69.4
+     - 22.5
+     - 2.48
+     - ``make pnr-unit``
+   * - gw_seq_track
+     - 5,624
+     - 46.6
+     - 578.0 / 944.7
+     - 36.9 / 26.9
+     - 104.3
+     - 26.2
+     - 3.22
+     - ``make pnr-unit``
+   * - gw_post_lane
+     - 6,264
+     - 45.0
+     - 566.9 / 1,170.3
+     - 60.2 / 40.3
+     - 106.2
+     - 18.3
+     - 3.30
+     - ``make pnr-unit``
+   * - gw_act_buf_plan
+     - 7,402
+     - 51.4
+     - 687.0 / 1,003.3
+     - 36.4 / 28.5
+     - 106.0
+     - 26.5
+     - 3.76
+     - ``make pnr-unit``
+   * - gw_acc_buf_flat (2 RAM macros)
+     - 7,284
+     - 131.6
+     - 910.0 / 1,388.4
+     - 44.3 / 17.9
+     - 159.7
+     - 23.4
+     - 5.49
+     - ``make pnr-unit``
+   * - gw_mult_bank_flat
+     - 12,552
+     - 72.0
+     - 625.4 / 1,169.1
+     - 57.2 / 35.0
+     - 125.0
+     - 60.1
+     - 4.94
+     - ``make pnr-unit``
+   * - gw_seq_fetch
+     - 4,094
+     - 90.0
+     - 814.7 / 1,065.0
+     - 46.1 / 32.1
+     - 110.1
+     - 29.6
+     - 5.13
+     - ``make pnr-unit``
+   * - gw_seq_act
+     - 15,091
+     - 100.0
+     - 255.3 / 1,020.4
+     - 61.0 / 34.8
+     - 132.4
+     - 65.3
+     - 7.04
+     - ``make pnr-unit``
+
+gw_acc_buf_flat failed its first layout with the current constraints. Hold
+repair at 20 ps left one path from a register to a write data pin of a RAM
+macro at −1.4 ps at BC after routing (7,284 cells, 898.7 / 1,399.6 ps setup,
+16.5 / −1.4 ps hold, 40.9 minutes), because the macros are clocked from a later
+branch of the tree than the registers that drive them. The unit's hold repair
+margin was then raised to 40 ps (``gw_acc_buf_flat_HOLD_MARGIN`` in
+``syn/units.mk``), and with it the unit passes with the figures in the
+table.
+
+The units below passed in earlier runs whose minimum output delay was
++20 ps, a hold requirement that every path meets, so their output hold was
+never checked. They have not been laid out with the current constraints.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 10 8 14 12 8 8 18
@@ -385,79 +519,7 @@ wires the units together.
      - Hold WNS WC / BC (ps)
      - Runtime (min)
      - Peak memory (GB)
-     - Target
-   * - gw_dma_wr_beats
-     - 598
-     - 16.1
-     - 852.8 / 1,126.1
-     - 8.0 / 12.1
-     - 8.6
-     - 1.23
-     - ``make pnr-unit``
-   * - gw_dma_wr_range
-     - 1,587
-     - 24.3
-     - 890.6 / 1,307.0
-     - 5.9 / 10.4
-     - 13.0
-     - 1.40
-     - ``make pnr-unit``
-   * - gw_seq_fetch
-     - 4,013
-     - 90
-     - 851.1 / 1,098.8
-     - 44.6 / 18.1
-     - 70.6
-     - 4.74
-     - ``make pnr-unit``
-   * - gw_dma_wr_resp
-     - 4,028
-     - 39.5
-     - 607.8 / 990.5
-     - 9.7 / 9.7
-     - 25.5
-     - 2.16
-     - ``make pnr-unit``
-   * - gw_seq_track
-     - 5,740
-     - 46.8
-     - 766.4 / 1,046.9
-     - 33.5 / 15.1
-     - 66.9
-     - 2.58
-     - ``make pnr-unit``
-   * - gw_post_lane
-     - 6,264
-     - 45.0
-     - 680.8 / 1,226.6
-     - 27.8 / 16.4
-     - 34.9
-     - 2.62
-     - ``make pnr-unit``
-   * - gw_act_buf_issue
-     - 2,993
-     - 45.0
-     - 774.6 / 1,035.5
-     - 58.1 / 48.0
-     - 30.5
-     - 2.16
-     - ``make pnr-unit``
-   * - gw_act_buf_plan
-     - 6,818
-     - 50.1
-     - 864.4 / 1,136.5
-     - 53.6 / 51.6
-     - 47.1
-     - 3.67
-     - ``make pnr-unit``
-   * - gw_acc_buf_flat (2 RAM macros)
-     - 7,016
-     - 131.3
-     - 851.0 / 1,452.1
-     - 39.8 / 0.7
-     - 135.9
-     - 4.59
-     - ``make pnr-unit``
+     - Commit and constraints
    * - gw_seq_compute
      - 13,306
      - 90
@@ -465,7 +527,7 @@ wires the units together.
      - 58.4 / 39.7
      - 167.0
      - 5.89
-     - ``make pnr-unit``
+     - fd62bf5, a fixed 140 ps in the minimum input delay
    * - gw_seq_plan
      - 14,431
      - 70.9
@@ -473,7 +535,7 @@ wires the units together.
      - 56.8 / 47.6
      - 195.0
      - 5.41
-     - ``make pnr-unit``
+     - fd62bf5, a fixed 140 ps in the minimum input delay
    * - gw_dma_wr_src_flat
      - 12,291
      - 67.0
@@ -481,35 +543,16 @@ wires the units together.
      - 50.1 / 31.2
      - 118.0
      - 5.36
-     - ``make pnr-unit``
+     - 27ca173
 
-These units have every net routed and no router DRC violation, and none has
-negative setup or hold slack at WC or BC at 2,083 ps. gw_acc_buf_flat, the
-only one with RAM macros so far, has a BC hold slack of 0.7 ps after routing.
+gw_seq_compute has since had resets added to control registers that had none.
+It was started again with the current constraints and stopped after a few
+minutes, because it could not finish within the time left for the runs.
+gw_seq_plan and gw_dma_wr_src_flat are of their current RTL. Their runtimes
+are from a machine at a load average of about 13 to 20.
 
-Some of these figures are not of the current RTL or constraints:
-
-* The first six units in the table were run with a minimum input delay of
-  20 ps, before the constraints added the driving flops' clock insertion
-  delay (140 ps) to it.
-* gw_seq_track, gw_act_buf_issue, gw_act_buf_plan and gw_acc_buf_flat were
-  laid out before their latest RTL changes, which added resets to control
-  registers and, in gw_seq_track, fixed an abort that met a completion.
-* gw_seq_compute and gw_seq_plan were laid out on the RTL of fd62bf5.
-  gw_seq_compute, gw_seq_fetch and gw_seq_track have since had resets added
-  to control registers that had none, and have not been laid out again.
-* gw_dma_wr_src_flat was laid out on 27ca173, the current RTL of the unit,
-  with the input delays taken from the clock at one of its registers (see
-  the section on corners and input delays below).
-
-Runtimes are from a machine shared with other jobs, at a load average of about
-13, and about 20 for gw_seq_compute and gw_seq_plan. On that machine units of
-13,000 to 14,000 cells took close to three hours each, so the whole list takes
-well over a day of machine time at two units at a time. ``make pnr`` as a whole
-has not been run.
-
-Five more units were started and stopped without a figure, each to free memory
-for other checks.
+These units were started and stopped without a figure, to free memory or
+time for other checks.
 
 .. list-table::
    :header-rows: 1
@@ -519,25 +562,32 @@ for other checks.
      - Where it was stopped
    * - gw_csr_flat
      - In its first pass of detailed routing, after about two and a half
-       hours. It is about 34,000 cells and needed 7.5 to 8 GB in detailed
-       routing.
+       hours, with the earlier constraints. It is about 34,000 cells and
+       needed 7.5 to 8 GB in detailed routing.
    * - gw_dma_rd_flat
      - In its first pass of detailed routing, after about two and a half
-       hours. It is about 32,000 cells and needed 7.5 to 8 GB in detailed
+       hours, with the earlier constraints and before the read request's
+       store step. It is about 32,000 cells and needed 7.5 to 8 GB in detailed
        routing.
    * - gw_dma_wr_queue_flat
      - Killed in detailed routing at about 8 GB, after about an hour and a
-       half of it. It is 26,160 cells after synthesis in ``make pnr-unit``.
+       half of it, with the earlier constraints. It is 26,160 cells after
+       synthesis in ``make pnr-unit``.
    * - gw_post_params_flat
      - In its first optimization pass of detailed routing, after an hour and
-       a half, with 2,814 violations after the initial pass.
+       a half, with 2,814 violations after the initial pass, with the earlier
+       constraints.
    * - gw_dma_wr_pack
-     - At the start of detailed routing, after about an hour, at 2.5 GB.
+     - At the start of detailed routing, after about an hour, at 2.5 GB, with
+       the earlier constraints.
+   * - gw_act_buf_line
+     - In placement with the current constraints, a few minutes after it
+       started, to free memory for ``make synth``.
 
-The other 9 units have not been laid out. Among them are the RAM macro units
-gw_act_buf_store, gw_wgt_flat and gw_post_obuf_flat. The logic of gw_seq,
-gw_act_buf, gw_pe_array, gw_dma, gw_dma_wr and gw_post outside their layout
-units has no layout of its own.
+The other 6 units have not been laid out: gw_seq_write, gw_seq_hazard,
+gw_act_buf_store, gw_wgt_flat, gw_pe_lane and gw_post_obuf_flat, the last
+three with RAM macros. The logic of gw_seq, gw_act_buf, gw_pe_array, gw_dma,
+gw_dma_wr and gw_post outside their layout units has no layout of its own.
 
 Nonlinear unit layout units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -593,6 +643,80 @@ gw_nlu_exp_tables was laid out once, with every net routed, no router DRC
 violation and positive slack against its port budgets, and then taken off the
 list, because ``syn/pnr_report.py`` fails a unit without a clock.
 
+Every unit in the next table was laid out on its current RTL with the current
+constraints, and ``syn/pnr_report.py`` passes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 14 12 10 8 8 18
+
+   * - Unit
+     - Cells after synthesis
+     - Die edge (µm)
+     - Setup WNS WC / BC (ps)
+     - Hold WNS WC / BC (ps)
+     - Worst output hold (ps)
+     - Runtime (min)
+     - Peak memory (GB)
+     - Target
+   * - gw_nlu_reduce_sum_bank (1 register file)
+     - 1,790
+     - 36.9
+     - 600.3 / 954.9
+     - 45.5 / 14.4
+     - 116.3
+     - 6.7
+     - 2.09
+     - ``make pnr-unit``
+   * - gw_nlu_seq_track
+     - 2,790
+     - 32.4
+     - 639.3 / 969.1
+     - 41.2 / 29.2
+     - 104.2
+     - 16.9
+     - 2.26
+     - ``make pnr-unit``
+   * - gw_nlu_reduce_bank (2 register files)
+     - 3,206
+     - 42.3
+     - 866.8 / 1,065.6
+     - 60.6 / 13.7
+     - 130.1
+     - 27.4
+     - 3.96
+     - ``make pnr-unit``
+   * - gw_nlu_seq_progress
+     - 4,234
+     - 55.0
+     - 664.3 / 1,070.7
+     - 58.2 / 34.7
+     - 100.5
+     - 20.1
+     - 3.97
+     - ``make pnr-unit``
+   * - gw_nlu_ratio
+     - 5,195
+     - 42.5
+     - 810.9 / 1,378.4
+     - 21.6 / 21.2
+     - 103.7
+     - 15.3
+     - 2.94
+     - ``make pnr-unit``
+   * - gw_nlu_exp_step
+     - 9,894
+     - 58.9
+     - 210.7 / 971.9
+     - 67.2 / 33.6
+     - 106.5
+     - 22.2
+     - 4.05
+     - ``make pnr-unit``
+
+The units below passed in earlier runs with the minimum output delay of
++20 ps, and have not been laid out with the current constraints.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 10 8 14 12 8 8 18
@@ -604,63 +728,7 @@ list, because ``syn/pnr_report.py`` fails a unit without a clock.
      - Hold WNS WC / BC (ps)
      - Runtime (min)
      - Peak memory (GB)
-     - Target
-   * - gw_nlu_reduce_sum_bank (1 register file)
-     - 1,790
-     - 36.9
-     - 758.0 / 1,035.0
-     - 20.0 / 14.4
-     - 24.8
-     - 1.73
-     - ``make pnr-unit``
-   * - gw_nlu_seq_track
-     - 2,790
-     - 32.4
-     - 731.6 / 1,041.4
-     - 50.6 / 48.2
-     - 50.0
-     - 1.78
-     - ``make pnr-unit``
-   * - gw_nlu_reduce_bank (2 register files)
-     - 3,206
-     - 42.3
-     - 1,040.5 / 1,154.4
-     - 25.4 / 51.5
-     - 42.5
-     - 2.03
-     - ``make pnr-unit``
-   * - gw_nlu_seq_progress
-     - 4,339
-     - 55
-     - 703.2 / 1,139.8
-     - 74.3 / 50.9
-     - 28.9
-     - 2.41
-     - ``make pnr-unit``
-   * - gw_nlu_ratio
-     - 5,195
-     - 42.5
-     - 810.9 / 1,450.9
-     - 34.8 / 29.0
-     - 48.8
-     - 2.28
-     - ``make pnr-unit``
-   * - gw_nlu_seq_admit
-     - 8,396
-     - 60
-     - 894.5 / 1,098.1
-     - 45.8 / 47.7
-     - 95.3
-     - 3.83
-     - ``make pnr-unit``
-   * - gw_nlu_seq_write
-     - 9,497
-     - 60.1
-     - 683.9 / 1,195.2
-     - 48.5 / 51.0
-     - 105.3
-     - 3.71
-     - ``make pnr-unit``
+     - Commit and constraints
    * - gw_nlu_recip
      - 9,518
      - 64.7
@@ -668,15 +736,23 @@ list, because ``syn/pnr_report.py`` fails a unit without a clock.
      - 44.3 / 19.9
      - 89.8
      - 3.90
-     - ``make pnr-unit``
-   * - gw_nlu_exp_step
-     - 9,894
-     - 58.9
-     - 210.7 / 971.9
-     - 67.2 / 33.6
-     - 43.5
-     - 3.42
-     - ``make pnr-unit``
+     - f77660a, its current RTL, a fixed 140 ps in the minimum input delay
+   * - gw_nlu_seq_admit
+     - 8,396
+     - 60
+     - 894.5 / 1,098.1
+     - 45.8 / 47.7
+     - 95.3
+     - 3.83
+     - f77660a, its current RTL, a fixed 140 ps in the minimum input delay
+   * - gw_nlu_seq_write
+     - 9,497
+     - 60.1
+     - 683.9 / 1,195.2
+     - 48.5 / 51.0
+     - 105.3
+     - 3.71
+     - f77660a, its current RTL, a fixed 140 ps in the minimum input delay
    * - gw_nlu_reduce_tree
      - 15,445
      - 78.7
@@ -684,15 +760,7 @@ list, because ``syn/pnr_report.py`` fails a unit without a clock.
      - 49.7 / 30.6
      - 22.0
      - 6.31
-     - ``make pnr-unit``
-   * - gw_nlu_seq_walk
-     - 33,423
-     - 102.4
-     - 386.9 / 947.0
-     - 65.0 / 40.8
-     - 37.0
-     - 10.35
-     - ``make pnr-unit``
+     - e82032b, its current RTL
    * - gw_nlu_reduce_lookup
      - 10,833
      - 90
@@ -700,36 +768,30 @@ list, because ``syn/pnr_report.py`` fails a unit without a clock.
      - 37.9 / 28.6
      - 18.7
      - 6.79
-     - ``make pnr-unit``
+     - e82032b, its current RTL
+   * - gw_nlu_seq_walk
+     - 33,423
+     - 102.4
+     - 386.9 / 947.0
+     - 65.0 / 40.8
+     - 37.0
+     - 10.35
+     - e82032b, before the read request's store step that its cursor now sets
 
-These units have every net routed and no router DRC violation, and
-``syn/pnr_report.py`` passes them. gw_nlu_seq_admit, gw_nlu_seq_write and
-gw_nlu_recip were laid out on the RTL of f77660a, which is the current RTL of
-all three, with the fixed 140 ps in the minimum input delay. gw_nlu_exp_step
-was laid out on f85076b, its current RTL, with the input delays taken from the
-clock at one of its registers, in its second run. The first was killed by the
-kernel for lack of memory in detailed routing. gw_nlu_reduce_tree was laid out
-on e82032b, its current RTL, in its second run, on a machine without other
-jobs, which shows how much of the other runtimes is contention. The first was
-stopped in detailed routing to free memory. gw_nlu_seq_walk was laid out the
-same way on e82032b, which has the resets of its control registers, after two
-starts on earlier RTL had been stopped, and gw_nlu_reduce_lookup on e82032b
-after one start had been stopped. gw_nlu_seq_write
-passed on its third start. The first was stopped in detailed routing and the
-second ended with a restart of the machine, both in detailed routing.
-gw_nlu_seq_progress was laid out before the change to four table sets, which
-removed its hold and owner registers of the two sets, and has not been laid
-out again.
+gw_nlu_reduce_lookup was started again with the current constraints and
+stopped in routing to free memory for ``make synth``.
 
 gw_nlu_out_buf_flat, the 16 RAM banks of the output buffer, failed twice in
-CTS, where hold repair stopped at its buffer limit. The clock tree of the
-macros ends about 250 ps later than that of the registers after CTS has
-balanced the two, so every path from an input or a register into a macro pin
-needs that much delay. The first attempt, with the fixed 140 ps in the minimum
-input delay, had 3,738 endpoints with hold violations and a worst hold slack
-of −477.7 ps. The second, with the input delays taken from the clock at one of
-the unit's registers, had 1,223 endpoints and −262.0 ps on the address pins of
-the macros when repair stopped. After two attempts this is listed as a miss.
+CTS with the earlier constraints, where hold repair stopped at its buffer
+limit. The clock tree of the macros ends about 250 ps later than that of the
+registers after CTS has balanced the two, so every path from an input or a
+register into a macro pin needs that much delay. The first attempt, with the
+fixed 140 ps in the minimum input delay, had 3,738 endpoints with hold
+violations and a worst hold slack of −477.7 ps. The second, with the input
+delays taken from the clock at one of the unit's registers, had 1,223
+endpoints and −262.0 ps on the address pins of the macros when repair stopped.
+After two attempts this is listed as a miss. It has not been run with the
+current constraints.
 
 The other units have no figure:
 
@@ -741,7 +803,7 @@ The other units have no figure:
      - State
    * - gw_nlu_csr_flat
      - Stopped in the first pass of detailed routing at 6.6 GB to free
-       memory for other checks.
+       memory for other checks, with the earlier constraints.
    * - gw_nlu_table_flat
      - Not laid out. With four table sets it holds 128 register files.
 

@@ -187,7 +187,7 @@ AXI handshake stalled with probability 0.1):
 | Mutants of the block's own table | 30 rows, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (11 minutes in `make ci`) | `make nlu-mutants` |
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 536.9 ps (38 cells, from the rows per command of the sequencer's pass cursor to the OUT lead of gw_nlu_seq_walk), 254.8 ps with high-fanout nets unbuffered, 928.9 ps from `rst_n` to an output (`pslverr`) | `make synth-nlu` |
 | Netlist: cells, area, RAM and register-file macros | none | 468,118 cells, 128,241 µm², 192 macros | `make synth-nlu` |
-| Layout units that pass | all 15 | 12 pass, gw_nlu_out_buf_flat fails hold repair in CTS after two attempts, gw_nlu_csr_flat and gw_nlu_table_flat have no figure (see the known issues) | `make pnr-unit` |
+| Layout units that pass | all 15 | 6 pass with the current constraints, 6 more passed only with the earlier minimum output delay of +20 ps, gw_nlu_out_buf_flat fails hold repair in CTS after two attempts, gw_nlu_csr_flat and gw_nlu_table_flat have no figure (see the known issues) | `make pnr-unit` |
 | Four descriptors (SIGMOID, TANH, SOFTMAX_C, SOFTMAX_S) pushed over APB and served over AXI from a memory image, every flop starting at zero, records and all 174 output bytes compared with the model | pass | passed (1,407 cycles) | `make nlu-gate-test` |
 | The netlist from X with the platform's cell models, every valid, ready, interrupt and APB response output known in reset and for 32 cycles after, then an `ID` read | pass | passed | `make nlu-gate-reset` |
 | The four descriptors started from X | pass | passed (1,407 cycles, all 174 bytes) | `make nlu-gate-test-x` |
@@ -256,7 +256,7 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Worst setup slack at 2,083 ps, slow corner (WC), before placement | ≥ 0 ps | 498.0 ps, and 934.6 ps from `rst_n` to an output (`m_axi_bready`), on commit 2b44836 (see `doc/implementation.rst`) | `make synth` |
 | Full-size netlist: cells, area, RAM macros | none | 1,587,985 cells, 296,583 µm², 44 macros on commit 2b44836 | `make synth` |
 | Reduced netlist: cells, area, RAM macros, worst setup slack before placement | none | 864,742 cells, 141,607 µm², 15 macros, 504.1 ps on commit fd62bf5 (see `doc/implementation.rst`) | `make synth-reduced` |
-| Layout units of the reduced configuration that pass | all 26 | 12 laid out, all passing, the rest not laid out or stopped (see `doc/implementation.rst`) | `make pnr-unit` |
+| Layout units of the reduced configuration that pass | all 26 | 11 pass with the current constraints, 3 more passed only with the earlier minimum output delay of +20 ps, the rest not laid out or stopped (see `doc/implementation.rst`) | `make pnr-unit` |
 | Constrained-random runs, seeds 1 to 64 of 24 layers, every `randomize()` call solved | all pass | 64 passed, 1,668 layers drawn with 73 malformed pushes, no draw left unsolved (segment and layer mix in `doc/testbench.rst`, section "Random layers") | `dv/run_tests.py "rand_s*"` |
 | One four-lane layer on the reduced netlist of fd62bf5, started from X and with every flop at zero, and reset from X | pass | passed, the layer in 535 cycles (see `doc/implementation.rst`) | `make gate-test-x`, `make gate-test`, `make gate-reset` |
 
@@ -289,17 +289,21 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built, or a weakness found by review. Failing cases are also listed in
 `dv/known_failures.txt`, so they run in every `make test` without failing it.
 
-- `make pnr` has laid out 12 of the engine's 26 layout units and 12 of the
-  nonlinear unit's 15, and has not been run as a whole. Every engine unit
-  laid out passes, gw_acc_buf_flat with 0.7 ps of BC hold slack after
-  routing. The other engine units, among them the RAM macro units
-  gw_act_buf_store, gw_wgt_flat and gw_post_obuf_flat, have no layout yet,
-  and five were stopped in detailed routing without a result. At two units at a time on the
-  shared machine the whole list takes well over a day. Some passing units
-  were laid out with an older minimum input delay or before their latest RTL
-  changes, and the logic outside the layout units has no layout of its own
-  (`doc/implementation.rst`, section "Layout"). No release is declared while
-  `make pnr` does not pass.
+- `make pnr` has not been run as a whole. With the current constraints, whose
+  minimum output delay of −20 ps checks that every output holds for the 20 ps
+  that the inputs assume, 11 of the engine's 26 layout units pass (`make
+  pnr-unit`), among them gw_seq_act, gw_seq_fetch and gw_dma_wr_resp on the
+  current RTL and gw_mult_bank_flat for the first time. gw_acc_buf_flat passes
+  with a hold repair margin of its own of 40 ps, after a first run at 20 ps
+  left one path into a RAM data pin 1.4 ps short at BC. gw_seq_compute,
+  gw_seq_plan and gw_dma_wr_src_flat passed only with the earlier +20 ps,
+  which checks no output hold, and gw_seq_compute is not of its current RTL.
+  gw_csr_flat, gw_dma_rd_flat, gw_dma_wr_queue_flat, gw_post_params_flat,
+  gw_dma_wr_pack and gw_act_buf_line were stopped without a figure, and
+  gw_seq_write, gw_seq_hazard, gw_act_buf_store, gw_wgt_flat, gw_pe_lane and
+  gw_post_obuf_flat have not been laid out. The logic outside the layout units
+  has no layout of its own (`doc/implementation.rst`, section "Layout"). No
+  release is declared while `make pnr` does not pass.
 - The BC library set of the layout flow mixes FF libraries of 2025 with SS
   libraries of 2021 (OpenSTA warning STA-1111), and what that does to BC
   timing has not been looked into. The input delays of a layout unit now
@@ -341,20 +345,23 @@ yet built, or a weakness found by review. Failing cases are also listed in
   channel's rate. The target has been attempted twice, so these are the best
   figures that keep every other target (`doc/nlu/architecture.rst`, section
   "Sequencer").
-- The nonlinear unit's layout is incomplete. Twelve of its 15 layout units
-  are laid out and pass (`make pnr-unit`), one of them (gw_nlu_seq_progress)
-  on RTL before the four table sets, and gw_nlu_out_buf_flat fails (see
-  below). gw_nlu_csr_flat was stopped in detailed routing without a figure,
-  and gw_nlu_table_flat has not been laid out. The block is therefore not
-  part of any release.
+- The nonlinear unit's layout is incomplete. Six of its 15 layout units pass
+  with the current constraints (`make pnr-unit`). gw_nlu_recip,
+  gw_nlu_seq_admit, gw_nlu_seq_write, gw_nlu_reduce_tree,
+  gw_nlu_reduce_lookup and gw_nlu_seq_walk passed only with the earlier
+  minimum output delay of +20 ps, and gw_nlu_seq_walk is not of its current
+  RTL. gw_nlu_out_buf_flat fails (see below), gw_nlu_csr_flat was stopped in
+  detailed routing without a figure, and gw_nlu_table_flat has not been laid
+  out. The block is therefore not part of any release.
 - gw_nlu_out_buf_flat, the 16 RAM banks of the nonlinear unit's output
   buffer, fails its layout in CTS, where hold repair stops at its buffer
   limit with 1,223 endpoints below zero and a worst hold slack of −262.0 ps
   (−477.7 ps and 3,738 endpoints in the first attempt). The macros' clock
   tree ends about 250 ps later than the registers' after CTS has balanced
-  them. After two attempts this is listed as a miss with that figure
-  (`make pnr-unit UNIT=gw_nlu_out_buf_flat`). The engine's macro units are
-  likely to meet the same problem.
+  them. After two attempts, both with the earlier constraints, this is
+  listed as a miss with that figure (`make pnr-unit
+  UNIT=gw_nlu_out_buf_flat`). The engine's macro units are likely to meet the
+  same problem.
 - The nonlinear unit's in-order completion is proved to 24 steps only, and
   the records of its error and abort drains to 22 steps (`make formal`,
   `formal/nlu`). PDR and k-induction with queue-entry invariants did not

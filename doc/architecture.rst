@@ -660,9 +660,10 @@ read rate, so the last slots keep the planned size.
 ``make perf`` gives the figures below for this layer against the 80% target,
 with the plans that were tried and not kept. The last row is a measurement
 listed with the others, with every read latency at 300 cycles. The tensors
-are dense with 16-byte-aligned bases. The figures as built are the range over
-12 latency draws of each case (its own seed and seeds 301 to 311), and the
-others are from the case's own seed.
+are dense with 16-byte-aligned bases. The figures as built are lower bounds,
+each the worst of 500 latency draws of the case (seeds 400 to 899) less 0.5
+points, rounded down to a half point. The others are from the case's own
+seed.
 
 .. list-table::
    :header-rows: 1
@@ -674,9 +675,9 @@ others are from the case's own seed.
      - Read latency 300 (``perf_dw_56x56_rd300``)
      - Other effects
    * - As built
-     - 75.3% to 76.4%
-     - 78.9% to 80.3%
-     - 74.0% to 75.0%
+     - at least 73.5%
+     - at least 78.0%
+     - at least 73.0%
      -
    * - The last group of a layer written in slots of 8 rows rather than 14
        (28-beat write bursts)
@@ -724,11 +725,11 @@ arrives rather than each run, so compute follows the reads row by row. Sixteen
 such rows in flight still carry more than 270 beats, so the sixteen-entry
 milestone queue never holds the reads back.
 
-``make perf`` (``perf_dw_56x56_interleaved_input``) gives 76.4% to 77.8% over
-12 latency draws (its own seed and seeds 301 to 311), with ``REC_BUSY``
-12,544 and ``REC_ACTIVE`` 16,127 to 16,416. The layer then ends up where it
-does with a planar input, bound by output buffer space and the drain of the
-last slot rather than by its reads.
+``make perf`` (``perf_dw_56x56_interleaved_input``) keeps the array at least
+74.5% busy, a lower bound set as above from 500 latency draws, whose worst
+had ``REC_ACTIVE`` 16,630 for ``REC_BUSY`` 12,544. The layer then ends up
+where it does with a planar input, bound by output buffer space and the
+drain of the last slot rather than by its reads.
 
 Narrow 1×1 layers
 ~~~~~~~~~~~~~~~~~

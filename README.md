@@ -176,7 +176,7 @@ AXI handshake stalled with probability 0.1):
 | Idle cycles of the busier channel between back-to-back independent descriptors, beyond the first table fill | ≤ 64 | 0 to 3 | `make nlu-perf` (`nlu_perf_back_to_back_*`) |
 | The same, a 1×1×1 descriptor between two 56×56×64 ones | ≤ 64 | 0 in both layouts | `make nlu-perf` (`nlu_perf_short_between_*`) |
 | The same, two 1×1×1 descriptors between two 56×56×64 ones | ≤ 64 | 0 in both layouts | `make nlu-perf` (`nlu_perf_two_short_between_*`) |
-| The same, three 1×1×1 descriptors between two 56×56×64 ones | ≤ 64 | 0 to 1 up to the fifth descriptor, then 453 to 792 before it, and up to 1,230 with every read and write-response latency at 300 cycles (missed, see the known issues) | `make nlu-perf` (`nlu_perf_three_short_between_*`) |
+| The same, three 1×1×1 descriptors between two 56×56×64 ones | ≤ 64 | at most 10 before each of the first four descriptors and at most 1,560 before the fifth, bounds for every latency in the range (missed, see the known issues) | `make nlu-perf` (`nlu_perf_three_short_between_*`) |
 | Gap of a descriptor that reads the previous one's output | reported | 645 cycles | `make nlu-perf` (`nlu_perf_dependent`) |
 | Cycles per read beat, softmax at 16-bit output, 1,025 input bytes a plane (41×25×64) or a row-interleaved row (41×64×25) against exactly 1 KiB (32×32×64, 32×64×32) | reported | SOFTMAX_S planar 1.299 against 1.211, row-interleaved 1.567 against 1.340, SOFTMAX_C planar 1.456 against 1.380, row-interleaved 1.382 against 1.223 | `make nlu-test` (`softmax16_plane_1025`) |
 | Error bound ε, largest over every descriptor | < 0.5 LSB | 0.1016 LSB (softmax, 262,144 elements, Q = 15), every table entry within 1/2 of its exact value, every reciprocal exact | `make nlu-bound` |
@@ -194,14 +194,18 @@ AXI handshake stalled with probability 0.1):
 
 The row-interleaved SOFTMAX_S row counts cycles from the first AR to the
 last B, over the case's own seed and seeds 301 to 411, of which 11 drew a
-16-byte-aligned input base. The row of three short descriptors is over the
-own seed and seeds 301 to 311 of each of its two cases, whose layouts move
-the same bursts on equal seeds. Its figure at latency 300 is over seeds 301
-to 306 of the planar case with
-`+rd_min=300 +rd_max=300 +wr_min=300 +wr_max=300`. Seeds other than the
-case's own were run on the testbench that `make nlu-perf` builds, with the
-case's plusargs and `+seed=N`. The rate and gap rows are from
-`make nlu-perf` on commit 300eb5f (28 passed, 2 known failures), and the row
+16-byte-aligned input base. The figures of the row of three short
+descriptors are upper bounds. The idle time grows with both latencies, so
+each bound is the largest of 1,150 draws of each of the two cases with
+`+rd_min=300 +rd_max=300 +wr_min=300 +wr_max=300` (seeds 500 to 1,649) plus
+10%, rounded up to a multiple of 10 cycles. The largest were 1,414 cycles
+before the fifth descriptor, against 937 over the same seeds with latencies
+drawn from the range, and 3 before each earlier descriptor. The two layouts
+moved the same bursts on equal seeds. These draws ran on commit e9e582c,
+whose RTL is that of 300eb5f. Seeds other than the case's own were run on
+the testbench that `make nlu-perf` builds, with the case's plusargs and
+`+seed=N`. The other rate and gap rows are from `make nlu-perf` on commit
+300eb5f (28 passed, 2 known failures), and the row
 of 1,025-byte planes from `softmax16_plane_1025` alone on the same commit,
 run through `dv/nlu/tb/run_nlu.py` as `make nlu-test` runs it.
 
@@ -238,11 +242,11 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | Measure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Array utilization, 3×3 stride 1, 56×56, 64 → 64 | ≥ 90% | 96.3% | `make perf` (`perf_conv3x3_56x56`) |
-| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | 75.3% to 76.4% | `make perf` (`perf_dw_56x56`) |
-| Array utilization, the same layer with input and output bases at byte offsets | ≥ 80% | 73.1% to 73.9% | `dv/run_tests.py --perf` (`perf_dw_56x56` with `"offset": "random"` on input and output) |
-| Array utilization, the same layer into a row-interleaved output | ≥ 80% | 78.9% to 80.3% | `make perf` (`perf_dw_56x56_interleaved`) |
-| Array utilization, the same layer from a dense row-interleaved input | ≥ 80% | 76.4% to 77.8% | `make perf` (`perf_dw_56x56_interleaved_input`) |
-| Array utilization, the depthwise layer with every read latency at 300 cycles | ≥ 80%, applied at the top of the latency range | 74.0% to 75.0% | `make perf` (`perf_dw_56x56_rd300`) |
+| Array utilization, depthwise 3×3, 56×56, 64 channels | ≥ 80% | at least 73.5% (a bound) | `make perf` (`perf_dw_56x56`) |
+| Array utilization, the same layer with input and output bases at byte offsets | ≥ 80% | at least 72.0% (a bound) | `dv/run_tests.py --perf` (`perf_dw_56x56` with `"offset": "random"` on input and output) |
+| Array utilization, the same layer into a row-interleaved output | ≥ 80% | at least 78.0% (a bound) | `make perf` (`perf_dw_56x56_interleaved`) |
+| Array utilization, the same layer from a dense row-interleaved input | ≥ 80% | at least 74.5% (a bound) | `make perf` (`perf_dw_56x56_interleaved_input`) |
+| Array utilization, the depthwise layer with every read latency at 300 cycles | ≥ 80%, applied at the top of the latency range | at least 73.0% (a bound) | `make perf` (`perf_dw_56x56_rd300`) |
 | Gap, two independent 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_back_to_back`) |
 | Gap, chained 3×3 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_chain_56x56`) |
 | Gap, two depthwise 56×56 layers | ≤ 64 cycles | 0 | `make perf` (`perf_dw_back_to_back`) |
@@ -261,10 +265,14 @@ to 300 cycles, and every AR, AW, R and W handshake stalled with probability 0.1.
 | One four-lane layer on the reduced netlist of fd62bf5, started from X and with every flop at zero, and reset from X | pass | passed, the layer in 535 cycles (see `doc/implementation.rst`) | `make gate-test-x`, `make gate-test`, `make gate-reset` |
 
 The depthwise rows are for dense tensors with 16-byte-aligned bases, except
-where a row names byte offsets. Each range is over the case's own seed and
-seeds 301 to 311, run as copies of the case that differ only in `seed`
-through `dv/run_tests.py --perf --cases`, the command of `make perf`. The
-byte-offset row is over seeds 81 and 301 to 305. The utilization and gap
+where a row names byte offsets. Each depthwise figure is a lower bound: the
+worst of 500 latency draws (seeds 400 to 899) less 0.5 points, rounded down
+to a half point. The worst draws were 74.49% planar, 72.55% at byte offsets,
+78.55% into a row-interleaved output, 75.43% from a row-interleaved input and
+73.81% with every read latency at 300 cycles, with `REC_BUSY` 12,544 on every
+draw. The draws are copies of the case that differ only in `seed`, run
+through `dv/run_tests.py --perf --cases`, the command of `make perf`, on
+commit e9e582c, whose RTL is that of 300eb5f. The other utilization and gap
 rows are from commit 300eb5f.
 
 The RTL output of every accuracy layer is compared byte for byte with the
@@ -319,20 +327,19 @@ yet built, or a weakness found by review. Failing cases are also listed in
   engine's gate-level runs are from commit fd62bf5 and were not run on the
   current RTL.
 - Depthwise 3×3 56×56 with 64 channels on dense tensors with 16-byte-aligned
-  bases keeps the array 75.3% to 76.4% busy in planar output
-  (`perf_dw_56x56`), 78.9% to 80.3% into a row-interleaved output
-  (`perf_dw_56x56_interleaved`, 3 of 12 latency draws at 80% or more) and
-  76.4% to 77.8% from a row-interleaved input
-  (`perf_dw_56x56_interleaved_input`), against the 80% target, and 74.0% to
-  75.0% with every read latency at 300 cycles (`perf_dw_56x56_rd300`, a
-  measurement listed with them), over 12 latency draws each from
-  `make perf`. With the input and output bases at byte offsets the planar
-  figure is 73.1% to 73.9%. The read channel runs close to the rate that the
-  handshake stalls allow, and most idle cycles fall at the start of the
-  layer, in waits for output buffer space and after the last read. The
-  target has been attempted seven times, so these are the best figures that
-  keep every other target (`doc/architecture.rst`, section "Depthwise
-  throughput").
+  bases keeps the array at least 73.5% busy in planar output (`perf_dw_56x56`),
+  at least 78.0% into a row-interleaved output (`perf_dw_56x56_interleaved`,
+  where about one draw in four reaches 80%) and at least 74.5% from a
+  row-interleaved input (`perf_dw_56x56_interleaved_input`), against the 80%
+  target, and at least 73.0% with every read latency at 300 cycles
+  (`perf_dw_56x56_rd300`, a measurement listed with them). These are lower
+  bounds from 500 latency draws of each case through `make perf` (see "Measured
+  results"). With the input and output bases at byte offsets the planar bound is
+  72.0%. The read channel runs close to the rate that the handshake stalls
+  allow, and most idle cycles fall at the start of the layer, in waits for
+  output buffer space and after the last read. The target has been attempted
+  seven times, so these are the best figures that keep every other target
+  (`doc/architecture.rst`, section "Depthwise throughput").
 - The nonlinear unit's SOFTMAX_S at 16-bit output on a dense 56×56×64
   row-interleaved tensor takes 1.241 to 1.253 cycles per read beat from the
   first AR to the last B with the input base at a byte offset (47,528 to
@@ -386,9 +393,9 @@ yet built, or a weakness found by review. Failing cases are also listed in
   induction of the equivalence scripts does not reach, and no PDR proof was
   tried.
 - Review finding N21: three 1×1×1 SIGMOID descriptors between two 56×56×64
-  SIGMOID ones leave the read channel idle for 453 to 792 cycles before the
-  fifth descriptor in either layout, and up to 1,230 with every read and
-  write-response latency at 300 cycles, against the specification's 64
+  SIGMOID ones leave the read channel idle for at most 1,560 cycles before
+  the fifth descriptor in either layout, a bound for every latency in the
+  range, against the specification's 64
   (`nlu_perf_three_short_between_planar` and `_rows`, `make nlu-perf`, known
   failures). The fifth descriptor needs the plan entry of the first, which is
   freed only by the first one's record after its last write response, and
